@@ -1,0 +1,61 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+T ?= doc_example
+BITS ?= 0
+SEED ?= 1
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+
+RTL_F := rtl/rpk.f
+DV_F := dv/dv.f
+RTL_SRC := $(shell cat $(RTL_F))
+DV_SRC := $(shell test -f $(DV_F) && grep -v '^-' $(DV_F))
+
+VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	--x-assign unique --x-initial unique -O2
+TB_BIN := $(BUILD)/tb/Vrpk_tb
+TB_DPI := dv/model/rpk_bn_dpi.c
+
+.PHONY: all lint test sim cycles elab synth unit clean
+
+all: lint test elab
+
+# LINT
+lint:
+	@bash dv/run_lint.sh $(RTL_F) $(BUILD)/lint
+
+# TOP-LEVEL TESTBENCH
+$(TB_BIN): $(RTL_SRC) $(DV_SRC) $(TB_DPI) $(RTL_F) $(DV_F)
+	@mkdir -p $(BUILD)/tb
+	$(VERILATOR) --binary $(VFLAGS) --top-module rpk_tb -Mdir $(BUILD)/tb -o Vrpk_tb \
+	  -Idv/tb -Idv/tests -Idv/model -f $(RTL_F) -f $(DV_F) $(abspath $(TB_DPI)) \
+	  -LDFLAGS -lcrypto > $(BUILD)/tb/build.log 2>&1 \
+	  || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+
+sim: $(TB_BIN)
+	@$(TB_BIN) +T=$(T) +BITS=$(BITS) +SEED=$(SEED)
+
+test: $(TB_BIN) unit
+	@bash dv/run_tests.sh $(TB_BIN) dv/tests/test_list.txt $(BUILD)/test
+
+cycles: $(TB_BIN) unit
+	@bash dv/run_cycles.sh $(TB_BIN) $(BUILD)
+
+# UNIT TESTBENCHES
+unit:
+	@bash dv/run_units.sh $(BUILD)
+
+# ELABORATION CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	@TMPDIR=/tmp bash syn/elab.sh $(RTL_F) $(BUILD)/elab
+
+# SYNTHESIS AND TIMING
+synth:
+	@mkdir -p $(BUILD)/synth
+	@TMPDIR=/tmp bash syn/synth.sh $(RTL_F) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

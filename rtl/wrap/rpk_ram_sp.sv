@@ -1,0 +1,52 @@
+// One-port 1,024 x 64 SRAM bank with a one-cycle read.
+module rpk_ram_sp #(
+    parameter int unsigned Depth = 1024,
+    parameter int unsigned Width = 64,
+    localparam int unsigned Aw = $clog2(Depth)
+) (
+    input  logic             clk,
+    input  logic             ce,
+    input  logic             we,
+    input  logic [   Aw-1:0] addr,
+    input  logic [Width-1:0] wdata,
+    output logic [Width-1:0] rdata
+);
+
+`ifdef RPK_ASAP7
+  // MACRO ARRAY
+  localparam int unsigned MacroDepth = 256;
+  localparam int unsigned NumMacros = Depth / MacroDepth;
+  localparam int unsigned SelW = $clog2(NumMacros);
+
+  logic [NumMacros-1:0][Width-1:0] macro_rdata;
+  logic [SelW-1:0] read_sel_q;
+
+  for (genvar m = 0; m < NumMacros; m++) begin : g_macro
+    fakeram_256x64 u_macro (
+        .clk   (clk),
+        .ce_in (ce && (addr[Aw-1-:SelW] == SelW'(m))),
+        .we_in (we),
+        .addr_in(addr[7:0]),
+        .wd_in (wdata),
+        .rd_out(macro_rdata[m])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce) read_sel_q <= addr[Aw-1-:SelW];
+  end
+
+  assign rdata = macro_rdata[read_sel_q];
+`else
+  // BEHAVIORAL MODEL
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk) begin
+    if (ce) begin
+      if (we) mem[addr] <= wdata;
+      else rdata <= mem[addr];
+    end
+  end
+`endif
+
+endmodule
