@@ -646,3 +646,26 @@ subordinate drops every transaction in flight. An integrator who resets the
 block alone must first obtain a granted Q-Channel quiescence request, which
 guarantees that no AXI transaction is open. In this build the block never
 grants quiescence, so it must be reset together with its interconnect port.
+
+Rules for parts not in this build
+---------------------------------
+
+The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
+``ZEROIZE``), the key-manager and TRNG ports and the Q-Channel are not in this
+build. These rules already bind them:
+
+* A job that takes its exponent from a key slot always runs over all s
+  stored exponent words. Its descriptor must give ``ebits`` = 0, or decode
+  rejects it with ``BAD_SIZE``, so firmware cannot run the ladder over part
+  of a stored exponent.
+* A ``KEY_LOAD`` or ``ZEROIZE`` marks its slot empty before its first write.
+  A ``KEY_LOAD`` marks the slot full only after every load check has passed.
+  An abort of either finishes the sweep of that slot before the ``ABORTED``
+  record is written, so an aborted job never leaves a partial key in a slot
+  marked full.
+* ``RSA_CRT_PRIV`` accepts p and q in either order. The q-half result is
+  reduced modulo p before Garner's subtraction.
+* ``qactive`` is high while ``psel`` is high, and a quiescence request that
+  meets an APB transfer is denied. ``pready`` is low between transfers, so an
+  access made while the clock is stopped waits until the controller restarts
+  the clock and then completes.
