@@ -1,0 +1,43 @@
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/spad
+JOBS  ?= 2
+SEEDS ?= 1 2 3 4
+
+RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
+       $(ROOT)/rtl/if/rpk_spad_if.sv \
+       $(ROOT)/rtl/if/rpk_sweep_if.sv \
+       $(ROOT)/rtl/wrap/rpk_ram_sp.sv \
+       $(ROOT)/rtl/spad/rpk_spad.sv
+DV  := $(ROOT)/dv/checkers/rpk_spad_checker.sv \
+       $(ROOT)/dv/unit/spad/rpk_spad_tb.sv
+
+TB_BIN := $(BUILD)/obj/Vrpk_spad_tb
+
+.PHONY: test lint build
+
+build: $(TB_BIN)
+
+$(TB_BIN): $(RTL) $(DV)
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+	  -x-assign unique -x-initial unique \
+	  --top-module rpk_spad_tb -Mdir $(BUILD)/obj $(RTL) $(DV) > $(BUILD)/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/build.log; exit 1; }
+
+# Every seed runs the full sequence. The last run also drives sequencer
+# writes into the vault, which must be dropped.
+test: $(TB_BIN)
+	@set -e; for seed in $(SEEDS); do \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $(BUILD)/seed$$seed.log 2>&1 || true; \
+	  grep -q '^spad_tb: PASS' $(BUILD)/seed$$seed.log \
+	    && echo "RESULT PASS spad_seed$$seed" \
+	    || { tail -20 $(BUILD)/seed$$seed.log; echo "RESULT FAIL spad_seed$$seed"; exit 1; }; \
+	done
+	@$(TB_BIN) +verilator+rand+reset+2 +seed=9 +spad_vault_write_test > $(BUILD)/vault_write.log 2>&1 || true
+	@grep -q '^spad_tb: PASS' $(BUILD)/vault_write.log \
+	  && echo "RESULT PASS spad_vault_write" \
+	  || { tail -20 $(BUILD)/vault_write.log; echo "RESULT FAIL spad_vault_write"; exit 1; }
+
+# The shared package holds parameters that this unit does not use.
+lint:
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --timing --top-module rpk_spad_tb $(RTL) $(DV)
+	slang --top rpk_spad_tb $(RTL) $(DV)
