@@ -1,0 +1,294 @@
+Montgomery pair
+===============
+
+``rpk_mont_pair`` holds two FIOS Montgomery multipliers (``rpk_mont``, called
+``mont0`` and ``mont1``), the operand file and the n0' register. Both
+instances follow one slot schedule built from a shared (i, j) word counter,
+so one read of the operand file feeds both of them every cycle. Each
+instance has two pipelined 64x64 multipliers (``rpk_mont_mul64``), one for
+a_j * b_i and one for q_i * n_j, and a small low-half multiplier
+(``rpk_mont_mul_lo``) for the quotient.
+
+Storage
+-------
+
+Every array below is one ``rpk_rf_1r1w`` of 64 x 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Count
+     - Contents
+   * - region 0 to 3
+     - 4
+     - operands and results, word 0 least significant
+   * - modulus buffer
+     - 1
+     - N
+   * - T
+     - 1 per instance
+     - accumulator, and the high words of a plain product
+   * - T-N
+     - 1 per instance
+     - T - N of the last outer iteration, and the low words of a plain product
+
+n0' = -N^-1 mod 2^64 is a 64-bit register. The operand file has two read
+streams: P reads region ``step.p_region`` and feeds ``mont0``'s A operand, Q
+reads region ``step.q_region`` and feeds ``mont1``'s. Both streams and the
+N stream read the same word index in the same cycle.
+
+Mover port
+----------
+
+The sequencer's mover reaches the operand file through ``buf_port``, one
+access per cycle. ``gnt`` follows ``req`` while ``ctl.idle`` is high and is
+low otherwise. Read data returns with ``rvalid`` exactly ``PortReadLat``
+(2) cycles after the granting cycle, in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sel``
+     - Target
+     - ``addr``
+   * - 0 to 3
+     - region
+     - word 0 to 63
+   * - 4 (``PairSelN``)
+     - modulus buffer
+     - word 0 to 63
+   * - 5 (``PairSelN0``)
+     - n0' register
+     - ignored
+   * - 6, 7
+     - none (writes are dropped, reads return zero)
+     - ignored
+
+Modular product
+---------------
+
+With ``cfg.plain = 0`` an instance computes A * B * R^-1 mod N with
+R = 2^(64s), s = ``len_a`` (1 to 64). A and B must be below N, and the
+result is below N. The B operand comes from P, from Q or is the constant 1
+(``cfg.bsrc``).
+
+A step runs in three parts:
+
+- A prologue of two stream slots. Word 0 gives a_0 * b_0 and word 1 passes
+  b_1 into the B queue.
+- s outer iterations with a period of d cycles. Slot j of iteration i
+  streams word j and issues a_j * b_i and q_i * n_j. Slot 0 instead issues
+  a_0 * b_(i+1), the product that the next quotient needs, one full
+  iteration early. Word b_(i+2) is taken from the stream as it passes
+  (slot j = i + 2), so a short queue of three words replaces a third read
+  port.
+- A close of each iteration, which adds the top word of T and the high
+  halves of the last products. When the period is longer than s, the close
+  takes its own slot right after word s - 1. Otherwise it shares slot 0 of
+  the next iteration.
+
+Every column sum (t_j, the two low halves and the two previous high halves)
+is compressed and added before the carry loop, so the loop itself only adds
+a 3-bit carry to a 67-bit column in one cycle.
+
+The quotient q_(i+1) = (t_0 + a_0 * b_(i+1)) * n0' mod 2^64 comes from
+column 1 of iteration i. Its column stages add a_0 * b_(i+1) beside the
+column sum, so the carry stage delivers t_0 + a_0 * b_(i+1) together with
+t_0. The chain from slot 1 of one iteration to slot 0 of the next (the
+q * n product, two column stages, the carry stage and the low-half
+multiplier) takes 10 cycles. The period is therefore d = max(s, 11), which
+is 2L + 3 cycles for the multiplier latency L = 4, and no iteration waits
+for its quotient when s >= 11.
+
+During the last iteration each T word is also written, less N and the
+running borrow, into T-N. After the close, T-N is selected if the top word of
+T is nonzero or the subtraction did not borrow. This choice costs no cycle,
+so the timing depends only on s.
+
+Plain product
+-------------
+
+With ``cfg.plain = 1`` an instance computes A * B with A = ``len_a`` words
+(1 to 64) from its own stream and B = ``len_b`` words (1 to 32) from
+``cfg.bsrc``. The quotient is held at zero. Each iteration streams
+W = max(``len_a``, ``len_b``) words, and A words at or above ``len_a`` enter
+the multiplier as zero. The low word of each open column is final and is
+kept in T-N, and the high ``len_a`` words are left in T. The output pass
+sends ``len_a`` + ``len_b`` words, word 0 first. The period is
+d = max(W, 6) cycles.
+
+The result goes to region ``cfg.dst`` when it has at most 64 words, or to
+the stream port when ``cfg.dst = DstStream``. The stream port is a
+valid/ready handshake and may stall for any time.
+
+Output pass and forwarding
+--------------------------
+
+The output pass reads T and T-N together and writes one word per cycle into
+the destination region, word 0 first. It starts 13 cycles after the final
+close. The next step is accepted 12 cycles after the final close, while
+the output pass runs, and its first stream read of word 0 falls in the cycle
+in which word 0 is written. A stream read of a word written in the same
+cycle takes the word through a one-cycle bypass, because the register file
+returns the old word. Later words are read from the register file after
+they have been written, so a stream never reads a word before its output
+pass has written it.
+
+Every stream read of a step ends before its own output pass writes, so a
+destination may equal a source region of the same step (S = S * S, or the
+ladder writing R0 and R1 while both instances read them).
+
+Cycle counts
+------------
+
+A step is accepted when ``ctl.step_ready`` is high. The time from one
+accepted step to the next in a back-to-back chain is
+
+    cycles = 22 + (n - 1) * d + W
+
+with n outer iterations (s for a modular product, ``len_b`` for a plain
+product), W words per iteration and period d. For a modular product this is
+s^2 + 22 for s >= 11 and 12s + 11 for s < 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - Measured (cycles)
+     - Target s^2 + 40 (cycles)
+   * - 1
+     - 23
+     - 41
+   * - 16
+     - 278
+     - 296
+   * - 32
+     - 1,046
+     - 1,064
+   * - 48
+     - 2,326
+     - 2,344
+   * - 64
+     - 4,118
+     - 4,136
+
+The figures are the ``PRODUCT_CYCLES`` lines of the unit testbench in
+dv/unit/mont, measured on back-to-back MSD steps with both instances. The
+in-place squaring chain gives the same counts.
+
+After a plain step, the next step is accepted only when both output passes
+have ended, because a stalled stream would otherwise let the next step
+overwrite T while it is still being read.
+
+Step semantics
+--------------
+
+The sequencer relies on these step forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - P, Q
+     - ``mont0``
+     - ``mont1``
+   * - MSD exponentiation
+     - P = S, Q = C or D
+     - A = P, B = P, dst = S
+     - A = Q, B = P, dst = C or D
+   * - Ladder
+     - P = R0, Q = R1
+     - A = P, B = P or Q, dst = R0
+     - A = Q, B = P or Q, dst = R1
+   * - Conversion
+     - P = operand, Q = R^2 or unused
+     - A = P, B = Q or ONE
+     - off
+
+The rules below are the sequencer's and are asserted by the pair checker.
+
+- At least one instance is enabled, and two enabled instances have the same
+  ``plain`` flag.
+- The two destinations differ, and at most one of them is the stream.
+- A plain product into a region has at most 64 words.
+- ``ctl.clear`` is raised only while ``ctl.idle`` is high.
+
+Status, abort and clear
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``busy[k]``
+     - high from the accepting cycle of a step that enables instance k until
+       its output pass has written the last word
+   * - ``product_done[k]``
+     - one-cycle pulse in the cycle after instance k wrote its last word
+   * - ``idle``
+     - no step, output pass or clear runs
+   * - ``step_ready``
+     - a step can be accepted this cycle
+
+``ctl.abort`` drops the running step and every output pass in the next
+cycle, after which the pair is idle. The destination words of a dropped
+output pass are undefined. ``ctl.clear`` writes zero into every region, N,
+T and T-N of both instances over 64 cycles, and zero into n0'. Idle is low
+while it runs.
+
+An instance that runs no step loads zero into its multiplier input
+registers, so its multipliers do not toggle.
+
+Verification
+------------
+
+The unit testbench drives the pair from the scripts in dv/tests/cases
+(``mont_modular``, ``mont_plain``, ``mont_control`` and ``mont_random``),
+which are written by dv/tests/gen_mont_cases.py from Python integers and
+``pow`` with a fixed seed. It is built and run from the repository root:
+
+.. code-block:: sh
+
+   mkdir -p build/unit_mont
+   verilator --binary --timing -j 2 --assert --x-assign unique \
+     --x-initial unique --top-module rpk_mont_pair_tb \
+     -Mdir build/unit_mont -f dv/unit/mont/rpk_mont_unit.f
+   build/unit_mont/Vrpk_mont_pair_tb +verilator+rand+reset+2
+
+The run ends with a ``PASS`` or ``FAIL`` line and a nonzero exit code on
+failure. The scripts cover s = 1, 2, 3, 5, 16, 24, 32, 48, 63 and 64,
+single and dual steps, all three B sources, ladder and MSD steps, in-place
+and forwarded back-to-back chains, plain products into a region and to the
+stream (64 x 1 and 64 x 32 words), B longer than A, abort in each phase,
+reset in mid-step, and clear. The random script issues back-to-back steps
+with random regions, B sources, destinations and instance enables, at sizes
+from 1 to 17 words and as plain products of up to 39 x 32 words.
+
+The mover port stalls at random. The stream stalls at random and also holds
+``stream_ready`` low for over 100 cycles while an output pass waits, once
+with an abort in the stall. Every register starts from a random value. The
+testbench counts the ``product_done`` pulses of each instance against the
+steps that enabled it.
+
+The checkers assert:
+
+- every handshake of the step, stream and mover ports, including the fixed
+  read latency,
+- that the open column of a modular product has a zero low word,
+- that T is below 2N after every outer iteration, which includes the
+  product before its final subtraction, and that the output is below N, all
+  rebuilt from the words the instance writes,
+- that no stream read reaches a word before its output pass has written it,
+- that the output pass and the column stage never read T in the same cycle,
+- that an instance without a step holds its multiplier input registers at
+  zero.
+
+Known limitations
+-----------------
+
+- The low words of a plain product leave with the output pass after the
+  last iteration, not as each outer iteration finishes.
+- The stage depths follow the 16x16 multiply and 32-bit add figures of the
+  ASAP7 slow corner but have not been checked by synthesis and timing.

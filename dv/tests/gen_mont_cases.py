@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+"""Write the Montgomery pair unit test scripts into dv/tests/cases/mont_*.txt.
+
+Expected values come from Python integers and pow. Each script is a list of
+commands read by the unit testbench (dv/unit/mont). Run from any directory:
+the files land next to this script, in cases/.
+"""
+
+import os
+import random
+
+SEED = 20240611
+WORD = 64
+MASK = (1 << WORD) - 1
+P_SRC, Q_SRC, ONE_SRC = 0, 1, 2
+STREAM = 4
+SEL_N, SEL_N0 = 4, 5
+HEADER = "# Written by dv/tests/gen_mont_cases.py. Do not edit by hand."
+
+
+def words_of(value, count):
+    return [(value >> (WORD * k)) & MASK for k in range(count)]
+
+
+def value_of(words):
+    return sum(w << (WORD * k) for k, w in enumerate(words))
+
+
+def random_modulus(rng, s):
+    top = rng.getrandbits(WORD) | (1 << (WORD - 1))
+    low = rng.getrandbits(WORD * (s - 1)) if s > 1 else 0
+    return (top << (WORD * (s - 1))) | low | 1
+
+
+class Script:
+    """Tracks the operand file as the pair should leave it after each step."""
+
+    def __init__(self, name):
+        self.name = name
+        self.lines = [HEADER]
+        self.regions = [[0] * 64 for _ in range(4)]
+        self.modulus = [0] * 64
+        self.n0 = 0
+        self.stream = []
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    def load(self, sel, words):
+        self.lines.append("load %d %d %s" % (sel, len(words), " ".join("%x" % w for w in words)))
+        if sel < 4:
+            self.regions[sel][: len(words)] = words
+        elif sel == SEL_N:
+            self.modulus[: len(words)] = words
+        else:
+            self.n0 = words[0]
+
+    def load_value(self, sel, value, count):
+        self.load(sel, words_of(value, count))
+
+    def check(self, sel, count):
+        if sel < 4:
+            words = self.regions[sel][:count]
+        elif sel == SEL_N:
+            words = self.modulus[:count]
+        else:
+            words = [self.n0]
+        self.lines.append("check %d %d %s" % (sel, count, " ".join("%x" % w for w in words)))
+
+    def step(self, len_a, len_b, p_region, q_region, units):
+        """units: list of two (en, plain, bsrc, dst) tuples, mont0 first."""
+        fields = []
+        for en, plain, bsrc, dst in units:
+            fields += [en, plain, bsrc, dst]
+        self.lines.append(
+            "step %d %d %d %d %s" % (len_a, len_b, p_region, q_region, " ".join(str(f) for f in fields))
+        )
+        modulus = value_of(self.modulus[:len_a])
+        streams = [value_of(self.regions[p_region][:len_a]), value_of(self.regions[q_region][:len_a])]
+        writes = []
+        for unit, (en, plain, bsrc, dst) in enumerate(units):
+            if not en:
+                continue
+            a = streams[unit]
+            if plain:
+                if bsrc == ONE_SRC:
+                    b = 1
+                else:
+                    source = p_region if bsrc == P_SRC else q_region
+                    b = value_of(self.regions[source][:len_b])
+                result, count = a * b, len_a + len_b
+            else:
+                b = 1 if bsrc == ONE_SRC else streams[bsrc]
+                r_inv = pow(1 << (WORD * len_a), -1, modulus)
+                result, count = a * b * r_inv % modulus, len_a
+            writes.append((dst, words_of(result, count)))
+        for dst, words in writes:
+            if dst == STREAM:
+                self.lines.append("stream %d %s" % (len(words), " ".join("%x" % w for w in words)))
+            else:
+                self.regions[dst][: len(words)] = words
+
+    def cmd(self, text):
+        self.lines.append(text)
+
+    def write(self, folder):
+        self.lines.append("end")
+        with open(os.path.join(folder, self.name), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+
+
+def mont_unit(bsrc, dst):
+    return (1, 0, bsrc, dst)
+
+
+OFF = (0, 0, 0, 0)
+
+
+def modulus_setup(script, rng, s):
+    modulus = random_modulus(rng, s)
+    n0 = (-pow(modulus, -1, 1 << WORD)) % (1 << WORD)
+    script.load_value(SEL_N, modulus, s)
+    script.load(SEL_N0, [n0])
+    return modulus
+
+
+def modular_cases(rng):
+    script = Script("mont_modular.txt")
+    for s in [1, 2, 3, 5, 16, 24, 32, 48, 63, 64]:
+        script.comment("modular products at s = %d" % s)
+        modulus = modulus_setup(script, rng, s)
+        values = [rng.randrange(modulus) for _ in range(4)]
+        if s in (3, 48):
+            values[0] = values[1] = modulus - 1
+        if s == 5:
+            values[2] = 0
+        for region, value in enumerate(values):
+            script.load_value(region, value, s)
+
+        script.comment("single step, B from Q")
+        script.step(s, 0, 0, 1, [mont_unit(Q_SRC, 2), OFF])
+        script.cmd("wait")
+        script.check(2, s)
+
+        script.comment("mont1 alone, B from P")
+        script.step(s, 0, 3, 0, [OFF, mont_unit(P_SRC, 1)])
+        script.cmd("wait")
+        script.check(1, s)
+
+        script.comment("conversion with B = 1, then ladder steps in place")
+        script.step(s, 0, 1, 2, [mont_unit(ONE_SRC, 3), OFF])
+        script.step(s, 0, 0, 1, [mont_unit(Q_SRC, 0), mont_unit(Q_SRC, 1)])
+        script.step(s, 0, 0, 1, [mont_unit(P_SRC, 0), mont_unit(P_SRC, 1)])
+        script.cmd("wait")
+        for region in range(4):
+            script.check(region, s)
+
+        script.comment("back-to-back squarings in place")
+        for _ in range(4):
+            script.step(s, 0, 2, 2, [mont_unit(P_SRC, 2), OFF])
+        script.cmd("measure square %d 4" % s)
+        script.cmd("wait")
+        script.check(2, s)
+
+        script.comment("back-to-back MSD steps, S in region 0 and C in region 1")
+        for _ in range(4):
+            script.step(s, 0, 0, 1, [mont_unit(P_SRC, 0), mont_unit(P_SRC, 1)])
+        script.cmd("measure msd %d 4" % s)
+        script.cmd("wait")
+        script.check(0, s)
+        script.check(1, s)
+    return script
+
+
+def plain_cases(rng):
+    script = Script("mont_plain.txt")
+    modulus_setup(script, rng, 4)
+    for region in range(4):
+        script.load(region, [rng.getrandbits(WORD) for _ in range(64)])
+    script.regions[0][0] = MASK
+    script.load(0, [MASK])
+
+    def plain(len_a, len_b, p_region, q_region, units, checks):
+        script.step(len_a, len_b, p_region, q_region, units)
+        script.cmd("wait")
+        for region, count in checks:
+            script.check(region, count)
+
+    script.comment("16 x 16 words into a region")
+    plain(16, 16, 0, 1, [(1, 1, Q_SRC, 2), OFF], [(2, 32)])
+    script.comment("32 x 32 words on mont1, B from P")
+    plain(32, 32, 0, 1, [OFF, (1, 1, P_SRC, 3)], [(3, 64)])
+    script.comment("1 x 1 and 3 x 5 words, B longer than A")
+    plain(1, 1, 0, 1, [(1, 1, Q_SRC, 2), OFF], [(2, 2)])
+    plain(3, 5, 0, 1, [(1, 1, Q_SRC, 2), OFF], [(2, 8)])
+    script.comment("both units at once, one in place")
+    plain(8, 4, 2, 3, [(1, 1, Q_SRC, 2), (1, 1, P_SRC, 1)], [(1, 12), (2, 12)])
+    script.comment("B = 1")
+    plain(20, 1, 3, 0, [(1, 1, ONE_SRC, 2), OFF], [(2, 21)])
+    script.comment("64 x 1 words to the stream")
+    plain(64, 1, 0, 1, [(1, 1, Q_SRC, STREAM), OFF], [])
+    script.comment("64 x 32 words to the stream from mont1, which stalls as the output starts")
+    script.cmd("stall 2200")
+    plain(64, 32, 2, 3, [OFF, (1, 1, P_SRC, STREAM)], [])
+    script.comment("a modular step right after a plain one")
+    script.load_value(0, rng.randrange(value_of(script.modulus[:4])), 4)
+    script.step(5, 3, 1, 2, [(1, 1, Q_SRC, 3), OFF])
+    script.step(4, 0, 0, 0, [mont_unit(P_SRC, 2), OFF])
+    script.cmd("wait")
+    script.check(3, 8)
+    script.check(2, 4)
+    return script
+
+
+def control_cases(rng):
+    script = Script("mont_control.txt")
+    s = 16
+    modulus = modulus_setup(script, rng, s)
+    for region in range(4):
+        script.load_value(region, rng.randrange(modulus), s)
+
+    script.comment("abort in the prologue, in the iterations and in the output pass")
+    for delay in [3, 150, 290]:
+        script.lines.append(
+            "step %d 0 0 1 1 0 %d 2 1 0 %d 3" % (s, P_SRC, Q_SRC)
+        )
+        script.cmd("abort %d" % delay)
+        script.cmd("wait")
+        script.comment("regions 2 and 3 are undefined after the abort")
+        script.load_value(2, rng.randrange(modulus), s)
+        script.load_value(3, rng.randrange(modulus), s)
+        script.step(s, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)])
+        script.cmd("wait")
+        script.check(2, s)
+        script.check(3, s)
+
+    script.comment("reset in mid-step, then a product right after it")
+    script.lines.append("step %d 0 0 1 1 0 %d 2 1 0 %d 3" % (s, P_SRC, Q_SRC))
+    script.cmd("reset 120")
+    script.load(SEL_N0, [script.n0])
+    script.load_value(2, rng.randrange(modulus), s)
+    script.step(s, 0, 2, 1, [mont_unit(P_SRC, 2), mont_unit(P_SRC, 3)])
+    script.cmd("wait")
+    script.check(2, s)
+    script.check(3, s)
+
+    script.comment("abort while the stream stalls")
+    script.load(0, [rng.getrandbits(WORD) for _ in range(64)])
+    script.lines.append("step 64 1 0 1 1 1 %d %d 0 0 0 0" % (Q_SRC, STREAM))
+    script.cmd("stall 400")
+    script.cmd("abort 200")
+    script.cmd("wait")
+    script.cmd("flushstream")
+
+    script.comment("clear zeroes every region, N and n0'")
+    script.cmd("clear")
+    script.regions = [[0] * 64 for _ in range(4)]
+    script.modulus = [0] * 64
+    script.n0 = 0
+    for region in range(4):
+        script.check(region, 64)
+    script.check(SEL_N, 64)
+    script.check(SEL_N0, 1)
+
+    script.comment("products still run after the clear")
+    modulus = modulus_setup(script, rng, 3)
+    script.load_value(0, rng.randrange(modulus), 3)
+    script.load_value(1, rng.randrange(modulus), 3)
+    script.step(3, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(Q_SRC, 3)])
+    script.cmd("wait")
+    script.check(2, 3)
+    script.check(3, 3)
+    return script
+
+
+def random_unit_pair(rng, plain):
+    while True:
+        en = [rng.random() < 0.7, rng.random() < 0.7]
+        if any(en):
+            break
+    dst = rng.sample(range(4), 2)
+    units = []
+    for unit in range(2):
+        bsrc = rng.choice([P_SRC, Q_SRC, ONE_SRC])
+        units.append((int(en[unit]), plain, bsrc, dst[unit]) if en[unit] else OFF)
+    return units
+
+
+def random_cases(rng):
+    script = Script("mont_random.txt")
+    for block in range(12):
+        s = rng.choice([1, 2, 3, 4, 6, 7, 11, 12, 13, 17])
+        script.comment("random modular block %d at s = %d" % (block, s))
+        modulus = modulus_setup(script, rng, s)
+        for region in range(4):
+            script.load_value(region, rng.randrange(modulus), s)
+        for _ in range(rng.randrange(4, 12)):
+            script.step(s, 0, rng.randrange(4), rng.randrange(4), random_unit_pair(rng, 0))
+        script.cmd("wait")
+        for region in range(4):
+            script.check(region, s)
+
+    for block in range(4):
+        script.comment("random plain block %d" % block)
+        for region in range(4):
+            script.load(region, [rng.getrandbits(WORD) for _ in range(64)])
+        for _ in range(rng.randrange(3, 6)):
+            len_a = rng.randrange(1, 40)
+            len_b = rng.randrange(1, min(32, 64 - len_a) + 1)
+            script.step(len_a, len_b, rng.randrange(4), rng.randrange(4), random_unit_pair(rng, 1))
+        script.cmd("wait")
+        for region in range(4):
+            script.check(region, 64)
+    return script
+
+
+def main():
+    rng = random.Random(SEED)
+    folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
+    scripts = [modular_cases(rng), plain_cases(rng), control_cases(rng), random_cases(rng)]
+    for script in scripts:
+        script.write(folder)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,23 @@
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit_mont
+JOBS  ?= 2
+SEED  ?= 1
+
+TB_BIN := $(BUILD)/Vrpk_mont_pair_tb
+SOURCES := $(shell grep -v '^-' $(ROOT)/dv/unit/mont/rpk_mont_unit.f) $(shell cat $(ROOT)/rtl/mont/rpk_mont.f)
+
+.PHONY: test build
+
+build: $(TB_BIN)
+
+$(TB_BIN): $(addprefix $(ROOT)/,$(SOURCES))
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator --binary --timing -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	  --top-module rpk_mont_pair_tb -Mdir $(BUILD) -f dv/unit/mont/rpk_mont_unit.f \
+	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
+
+test: $(TB_BIN)
+	@cd $(ROOT) && $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $(BUILD)/run.log 2>&1 \
+	  || { grep -m10 -E 'FAIL|Error|Assertion' $(BUILD)/run.log; exit 1; }
+	@grep -q '^PASS rpk_mont_pair_tb' $(BUILD)/run.log || { echo "mont: no pass line"; exit 1; }
+	@grep '^PRODUCT_CYCLES' $(BUILD)/run.log
