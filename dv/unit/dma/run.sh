@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+set -u
+out=${1:-build}/unit/dma
+seeds=${DMA_SEEDS:-"1 2 3"}
+mkdir -p "$out"
+
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+    --x-assign unique --x-initial unique -O2 --top-module rpk_dma_tb \
+    -Mdir "$out/obj" -o Vrpk_dma_tb -f dv/unit/dma/rpk_dma_unit.f > "$out/build.log" 2>&1; then
+  tail -40 "$out/build.log"
+  echo "RESULT FAIL dma_unit_build"
+  exit 1
+fi
+
+fail=0
+for seed in $seeds; do
+  log="$out/seed$seed.log"
+  timeout 600 "$out/obj/Vrpk_dma_tb" +SEED="$seed" > "$log" 2>&1
+  if grep -q '^RESULT PASS dma_unit$' "$log"; then
+    echo "RESULT PASS dma_unit seed $seed"
+  else
+    grep -m5 -E 'RESULT FAIL|Error' "$log"
+    echo "RESULT FAIL dma_unit seed $seed"
+    fail=1
+  fi
+done
+exit $fail
