@@ -1,0 +1,40 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/host/unit
+SEEDS ?= 1 2 3 4
+
+SOURCES := \
+	$(ROOT)/rtl/pkg/rpk_pkg.sv \
+	$(ROOT)/rtl/if/rpk_dma_if.sv \
+	$(ROOT)/rtl/if/rpk_job_if.sv \
+	$(ROOT)/rtl/if/rpk_sweep_if.sv \
+	$(ROOT)/rtl/host/rpk_host_pkg.sv \
+	$(ROOT)/rtl/host/rpk_host_regs.sv \
+	$(ROOT)/rtl/host/rpk_host_decode.sv \
+	$(ROOT)/rtl/host/rpk_host_sched.sv \
+	$(ROOT)/rtl/host/rpk_host.sv \
+	$(ROOT)/dv/checkers/rpk_host_checker.sv \
+	$(ROOT)/dv/unit/host/rpk_host_tb.sv
+
+WAIVERS := $(ROOT)/dv/unit/host/rpk_host_tb.vlt
+
+VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+	--top-module rpk_host_tb
+
+.PHONY: test lint
+
+test: $(BUILD)/Vrpk_host_tb
+	@set -e; for seed in $(SEEDS); do \
+	  $(BUILD)/Vrpk_host_tb +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    > $(BUILD)/seed$$seed.log 2>&1 || true; \
+	  grep -E '^(PASS|FAIL)|checks' $(BUILD)/seed$$seed.log; \
+	  grep -q '^PASS rpk_host_tb' $(BUILD)/seed$$seed.log || { echo "seed $$seed failed"; exit 1; }; \
+	done
+
+$(BUILD)/Vrpk_host_tb: $(SOURCES) $(WAIVERS)
+	@mkdir -p $(BUILD)
+	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/obj $(WAIVERS) $(SOURCES)
+	cp $(BUILD)/obj/Vrpk_host_tb $@
+
+lint:
+	verilator --lint-only -Wall --assert --timing --top-module rpk_host_tb $(WAIVERS) $(SOURCES)
+	slang --top rpk_host_tb $(SOURCES)

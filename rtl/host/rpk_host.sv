@@ -1,0 +1,127 @@
+// Host interface: APB4 registers, descriptor rings and job scheduler.
+module rpk_host
+  import rpk_pkg::*;
+  import rpk_host_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 subordinate
+    input  logic [ApbAw-1:0] paddr,
+    input  logic             psel,
+    input  logic             penable,
+    input  logic             pwrite,
+    input  logic [ApbDw-1:0] pwdata,
+    input  logic [      3:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */  // privileged and instruction bits of pprot do not matter here
+    input  logic [      2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             pready,
+    output logic [ApbDw-1:0] prdata,
+    output logic             pslverr,
+
+    output logic irq,
+
+    rpk_dma_if.host   dma,
+    rpk_job_if.host   job,
+    rpk_sweep_if.host sweep
+);
+
+  // RING STATE
+  logic     [NumRings-1:0]                ring_ready;
+  logic     [NumRings-1:0][DescBaseW-1:0] desc_base;
+  logic     [NumRings-1:0][ CplBaseW-1:0] cpl_base;
+  logic     [NumRings-1:0][ RingIdxW-1:0] cons;
+  logic     [NumRings-1:0]                phase;
+  logic     [NumRings-1:0]                secure;
+  logic     [NumRings-1:0]                abort_write;
+
+  // JOB STATE
+  logic                                   job_active;
+  logic     [   RingW-1:0]                job_ring;
+  logic                                   record_done;
+  logic                                   record_error;
+
+  // DECODE
+  logic                                   decode_start;
+  desc_t                                  decode_desc;
+  logic                                   decode_nonsecure;
+  logic                                   decode_valid;
+  status_e                                decode_status;
+  job_t                                   decode_job;
+  logic     [NumLoads-1:0]                load_used;
+  dma_cmd_t [NumLoads-1:0]                load_cmd;
+  dma_cmd_t                               store_cmd;
+
+  rpk_host_regs u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .paddr           (paddr),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .nonsecure_access(pprot[1]),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .sweep_busy      (sweep.busy),
+      .boot_done       (sweep.boot_done),
+      .job_active      (job_active),
+      .job_ring        (job_ring),
+      .record_done     (record_done),
+      .record_error    (record_error),
+      .ring_ready      (ring_ready),
+      .desc_base       (desc_base),
+      .cpl_base        (cpl_base),
+      .cons            (cons),
+      .phase           (phase),
+      .secure          (secure),
+      .abort_write     (abort_write),
+      .irq             (irq)
+  );
+
+  rpk_host_sched u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_ready      (ring_ready),
+      .desc_base       (desc_base),
+      .cpl_base        (cpl_base),
+      .cons            (cons),
+      .phase           (phase),
+      .secure          (secure),
+      .abort_write     (abort_write),
+      .job_active      (job_active),
+      .job_ring        (job_ring),
+      .record_done     (record_done),
+      .record_error    (record_error),
+      .decode_start    (decode_start),
+      .decode_desc     (decode_desc),
+      .decode_nonsecure(decode_nonsecure),
+      .decode_valid    (decode_valid),
+      .decode_status   (decode_status),
+      .decode_job      (decode_job),
+      .load_used       (load_used),
+      .load_cmd        (load_cmd),
+      .store_cmd       (store_cmd),
+      .dma             (dma),
+      .job             (job),
+      .sweep           (sweep)
+  );
+
+  rpk_host_decode u_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (decode_start),
+      .desc     (decode_desc),
+      .nonsecure(decode_nonsecure),
+      .valid    (decode_valid),
+      .status   (decode_status),
+      .job      (decode_job),
+      .load_used(load_used),
+      .load_cmd (load_cmd),
+      .store_cmd(store_cmd)
+  );
+
+endmodule

@@ -1,0 +1,94 @@
+// Register map, widths and states of the host interface.
+package rpk_host_pkg;
+  import rpk_pkg::*;
+
+  // WIDTHS
+  localparam int unsigned DescBaseW = AxiAw - 6;  // 64-byte aligned
+  localparam int unsigned CplBaseW = AxiAw - 4;  // 16-byte aligned
+  localparam int unsigned SizeW = 4;  // log2 of the entry count
+  localparam int unsigned NumLoads = 3;  // A, B, N
+  localparam int unsigned PendW = 3;  // DMA commands in flight
+  localparam int unsigned RegSelW = 4;  // ring register word
+  localparam int unsigned IrqW = 2;
+
+  // Cycles from the acceptance of a RECORD command by an idle DMA to its
+  // first AWVALID. The record's cycle count is formed before the command is
+  // sent, so this delay is added to it and must track rpk_dma.
+  localparam int unsigned RecordAwDelay = 4;
+
+  // GLOBAL REGISTERS
+  typedef enum logic [1:0] {
+    GR_ID          = 2'd0,
+    GR_CAPS        = 2'd1,
+    GR_STATUS      = 2'd2,
+    GR_IRQ_SUMMARY = 2'd3
+  } global_reg_e;
+
+  localparam logic [ApbDw-1:0] IdValue = 32'h5250_4B01;
+  localparam logic [ApbDw-1:0] CapsValue = {11'd0, 13'(MaxBits), 4'(NumSlots), 4'(NumRings)};
+
+  localparam int unsigned StatusSweep = 0;
+  localparam int unsigned StatusBusy = 1;
+  localparam int unsigned StatusRingLsb = 2;
+
+  // RING REGISTERS
+  localparam logic [3:0] RingPage = 4'h1;  // paddr[11:8] of 0x100 to 0x1FF
+
+  typedef enum logic [RegSelW-1:0] {
+    RR_DESC_BASE_LO = 4'd0,
+    RR_DESC_BASE_HI = 4'd1,
+    RR_CPL_BASE_LO  = 4'd2,
+    RR_CPL_BASE_HI  = 4'd3,
+    RR_SIZE         = 4'd4,
+    RR_CTRL         = 4'd5,
+    RR_PROD         = 4'd6,
+    RR_CONS         = 4'd7,
+    RR_IRQ_STATUS   = 4'd8,
+    RR_IRQ_ENABLE   = 4'd9,
+    RR_ABORT        = 4'd10,
+    RR_RING_STATUS  = 4'd11
+  } ring_reg_e;
+
+  localparam logic [SizeW-1:0] SizeMin = 4'd2;
+  localparam logic [SizeW-1:0] SizeMax = 4'd10;
+  localparam logic [SizeW-1:0] SizeReset = 4'd2;
+
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlSecure = 1;
+
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqError = 1;
+
+  localparam int unsigned RingStatusActive = 0;
+  localparam int unsigned RingStatusHalted = 1;
+  localparam int unsigned RingStatusPhase = 2;
+
+  // LOAD ORDER
+  localparam int unsigned LoadA = 0;
+  localparam int unsigned LoadB = 1;
+  localparam int unsigned LoadN = 2;
+
+  // KEY SLOT TABLE
+  typedef struct packed {
+    logic            valid;
+    logic            rsa;    // else EXP
+    logic [LenW-1:0] words;
+    logic            prime;
+  } slot_entry_t;
+
+  // JOB LIFECYCLE
+  typedef enum logic [3:0] {
+    S_IDLE       = 4'd0,
+    S_FETCH      = 4'd1,
+    S_DECODE     = 4'd2,
+    S_LOAD       = 4'd3,
+    S_START      = 4'd4,
+    S_RUN        = 4'd5,
+    S_STORE      = 4'd6,
+    S_RECORD     = 4'd7,
+    S_DRAIN      = 4'd8,
+    S_SWEEP_REQ  = 4'd9,
+    S_SWEEP_WAIT = 4'd10
+  } sched_state_e;
+
+endpackage

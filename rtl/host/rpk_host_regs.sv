@@ -1,0 +1,299 @@
+// APB4 register file and ring state of the host interface.
+module rpk_host_regs
+  import rpk_pkg::*;
+  import rpk_host_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 subordinate
+    input  logic [ApbAw-1:0] paddr,
+    input  logic             psel,
+    input  logic             penable,
+    input  logic             pwrite,
+    input  logic [ApbDw-1:0] pwdata,
+    input  logic [      3:0] pstrb,
+    input  logic             nonsecure_access,  // pprot[1]
+    output logic             pready,
+    output logic [ApbDw-1:0] prdata,
+    output logic             pslverr,
+
+    // engine state
+    input logic sweep_busy,
+    input logic boot_done,
+    input logic job_active,
+    input logic [RingW-1:0] job_ring,
+
+    // record completion
+    input logic record_done,
+    input logic record_error,
+
+    // ring state for the scheduler
+    output logic [NumRings-1:0]                ring_ready,
+    output logic [NumRings-1:0][DescBaseW-1:0] desc_base,
+    output logic [NumRings-1:0][ CplBaseW-1:0] cpl_base,
+    output logic [NumRings-1:0][ RingIdxW-1:0] cons,
+    output logic [NumRings-1:0]                phase,
+    output logic [NumRings-1:0]                secure,
+    output logic [NumRings-1:0]                abort_write,
+
+    output logic irq
+);
+
+  // RING STATE
+  logic [NumRings-1:0][DescBaseW-1:0] desc_base_q;
+  logic [NumRings-1:0][CplBaseW-1:0] cpl_base_q;
+  logic [NumRings-1:0][SizeW-1:0] size_q;
+  logic [NumRings-1:0] enable_q;
+  logic [NumRings-1:0] secure_q;
+  logic [NumRings-1:0] halted_q;
+  logic [NumRings-1:0] phase_q;
+  logic [NumRings-1:0][RingIdxW-1:0] prod_q;
+  logic [NumRings-1:0][RingIdxW-1:0] cons_q;
+  logic [NumRings-1:0][IrqW-1:0] irq_status_q;
+  logic [NumRings-1:0][IrqW-1:0] irq_enable_q;
+  logic irq_q;
+
+  logic [NumRings-1:0] active;
+  logic [NumRings-1:0][RingIdxW-1:0] index_mask;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      active[r]     = job_active && (job_ring == RingW'(r));
+      index_mask[r] = RingIdxW'((11'd1 << size_q[r]) - 11'd1);
+    end
+  end
+
+  // ADDRESS DECODE
+  logic                    access;
+  logic                    secure_access;
+  logic                    aligned;
+  logic                    global_hit;
+  logic                    ring_hit;
+  logic        [RingW-1:0] ring_sel;
+  ring_reg_e               reg_sel;
+  global_reg_e             global_sel;
+  logic                    mapped;
+
+  assign access        = psel && penable && rst_n;
+  assign secure_access = !nonsecure_access;
+  assign aligned       = paddr[1:0] == 2'b00;
+  assign global_hit    = paddr[11:4] == 8'h00;
+  assign ring_hit      = paddr[11:8] == RingPage;
+  assign ring_sel      = paddr[7:6];
+  assign reg_sel       = ring_reg_e'(paddr[5:2]);
+  assign global_sel    = global_reg_e'(paddr[3:2]);
+  assign mapped        = aligned && (global_hit || (ring_hit && (paddr[5:2] <= RR_RING_STATUS)));
+
+  // WRITE CHECKS
+  logic ring_blocked;
+  logic locked;
+  logic secure_change;
+  logic size_bad;
+  logic prod_bad;
+  logic write_bad;
+  logic error;
+  logic write_ok;
+  logic [ApbDw-1:0] prod_limit;
+
+  assign ring_blocked = ring_hit && secure_q[ring_sel] && !secure_access;
+  assign locked = enable_q[ring_sel] || active[ring_sel];
+  assign secure_change = pwdata[CtrlSecure] != secure_q[ring_sel];
+  assign size_bad = (pwdata < ApbDw'(SizeMin)) || (pwdata > ApbDw'(SizeMax));
+  assign prod_limit = ApbDw'(index_mask[ring_sel]);
+  assign prod_bad = pwdata > prod_limit;
+
+  always_comb begin
+    write_bad = 1'b0;
+    if (pstrb != 4'b1111) begin
+      write_bad = 1'b1;
+    end else if (global_hit) begin
+      write_bad = 1'b1;
+    end else begin
+      unique case (reg_sel)
+        RR_DESC_BASE_LO, RR_DESC_BASE_HI, RR_CPL_BASE_LO, RR_CPL_BASE_HI: write_bad = locked;
+        RR_SIZE: write_bad = locked || size_bad;
+        RR_CTRL: write_bad = secure_change && (!secure_access || locked);
+        RR_PROD: write_bad = prod_bad;
+        RR_CONS, RR_RING_STATUS: write_bad = 1'b1;
+        default: write_bad = 1'b0;
+      endcase
+    end
+  end
+
+  assign error    = access && (!mapped || ring_blocked || (pwrite && write_bad));
+  assign write_ok = access && pwrite && !error;
+
+  // WRITE STROBES
+  logic [NumRings-1:0] ring_write;
+  logic [NumRings-1:0] write_desc_lo;
+  logic [NumRings-1:0] write_desc_hi;
+  logic [NumRings-1:0] write_cpl_lo;
+  logic [NumRings-1:0] write_cpl_hi;
+  logic [NumRings-1:0] write_size;
+  logic [NumRings-1:0] write_ctrl;
+  logic [NumRings-1:0] write_prod;
+  logic [NumRings-1:0] write_irq_status;
+  logic [NumRings-1:0] write_irq_enable;
+  logic [NumRings-1:0] stop_now;
+  logic [NumRings-1:0] record_event;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      ring_write[r]       = write_ok && ring_hit && (ring_sel == RingW'(r));
+      write_desc_lo[r]    = ring_write[r] && (reg_sel == RR_DESC_BASE_LO);
+      write_desc_hi[r]    = ring_write[r] && (reg_sel == RR_DESC_BASE_HI);
+      write_cpl_lo[r]     = ring_write[r] && (reg_sel == RR_CPL_BASE_LO);
+      write_cpl_hi[r]     = ring_write[r] && (reg_sel == RR_CPL_BASE_HI);
+      write_size[r]       = ring_write[r] && (reg_sel == RR_SIZE);
+      write_ctrl[r]       = ring_write[r] && (reg_sel == RR_CTRL);
+      write_prod[r]       = ring_write[r] && (reg_sel == RR_PROD);
+      write_irq_status[r] = ring_write[r] && (reg_sel == RR_IRQ_STATUS);
+      write_irq_enable[r] = ring_write[r] && (reg_sel == RR_IRQ_ENABLE);
+      abort_write[r]      = ring_write[r] && (reg_sel == RR_ABORT) && pwdata[0];
+      stop_now[r]         = abort_write[r] || (write_ctrl[r] && !pwdata[CtrlEnable]);
+      record_event[r]     = record_done && active[r];
+    end
+  end
+
+  // RING REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_base_q  <= '0;
+      cpl_base_q   <= '0;
+      size_q       <= {NumRings{SizeReset}};
+      enable_q     <= '0;
+      secure_q     <= '0;
+      halted_q     <= '0;
+      phase_q      <= '1;
+      prod_q       <= '0;
+      cons_q       <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRings; r++) begin
+        if (write_desc_lo[r]) desc_base_q[r][25:0] <= pwdata[31:6];
+        if (write_desc_hi[r]) desc_base_q[r][DescBaseW-1:26] <= pwdata[7:0];
+        if (write_cpl_lo[r]) cpl_base_q[r][27:0] <= pwdata[31:4];
+        if (write_cpl_hi[r]) cpl_base_q[r][CplBaseW-1:28] <= pwdata[7:0];
+        if (write_prod[r]) prod_q[r] <= pwdata[RingIdxW-1:0];
+        if (write_irq_enable[r]) irq_enable_q[r] <= pwdata[IrqW-1:0];
+
+        if (write_size[r]) begin
+          size_q[r]  <= pwdata[SizeW-1:0];
+          cons_q[r]  <= '0;
+          phase_q[r] <= 1'b1;
+          prod_q[r]  <= '0;
+        end else if (record_event[r]) begin
+          cons_q[r] <= (cons_q[r] + RingIdxW'(1)) & index_mask[r];
+          if (cons_q[r] == index_mask[r]) phase_q[r] <= !phase_q[r];
+        end
+
+        if (write_ctrl[r]) begin
+          enable_q[r] <= pwdata[CtrlEnable];
+          secure_q[r] <= pwdata[CtrlSecure];
+          if (pwdata[CtrlEnable]) halted_q[r] <= 1'b0;
+        end
+        if (abort_write[r]) enable_q[r] <= 1'b0;
+
+        // A failed record write halts the ring even if the same cycle sets
+        // ENABLE, because firmware must see and clear the error first.
+        if (record_event[r] && record_error) begin
+          enable_q[r] <= 1'b0;
+          halted_q[r] <= 1'b1;
+        end
+
+        // W1C, with a new event winning over the clear
+        if (write_irq_status[r]) irq_status_q[r] <= irq_status_q[r] & ~pwdata[IrqW-1:0];
+        if (record_event[r]) begin
+          if (record_error) irq_status_q[r][IrqError] <= 1'b1;
+          else irq_status_q[r][IrqDone] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // INTERRUPT
+  logic [NumRings-1:0] ring_irq;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      ring_irq[r] = |(irq_status_q[r] & irq_enable_q[r]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |ring_irq;
+    end
+  end
+
+  assign irq = irq_q;
+
+  // READ MUX
+  logic [ApbDw-1:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    if (global_hit) begin
+      unique case (global_sel)
+        GR_ID:   read_value = IdValue;
+        GR_CAPS: read_value = CapsValue;
+        GR_STATUS: begin
+          read_value[StatusSweep] = sweep_busy || !boot_done;
+          read_value[StatusBusy]  = job_active;
+          if (job_active) read_value[StatusRingLsb+:RingW] = job_ring;
+        end
+        GR_IRQ_SUMMARY: begin
+          for (int r = 0; r < NumRings; r++) begin
+            read_value[r] = ring_irq[r] && (secure_access || !secure_q[r]);
+          end
+        end
+        default: read_value = '0;
+      endcase
+    end else begin
+      unique case (reg_sel)
+        RR_DESC_BASE_LO: read_value[31:6] = desc_base_q[ring_sel][25:0];
+        RR_DESC_BASE_HI: read_value[7:0] = desc_base_q[ring_sel][DescBaseW-1:26];
+        RR_CPL_BASE_LO: read_value[31:4] = cpl_base_q[ring_sel][27:0];
+        RR_CPL_BASE_HI: read_value[7:0] = cpl_base_q[ring_sel][CplBaseW-1:28];
+        RR_SIZE: read_value[SizeW-1:0] = size_q[ring_sel];
+        RR_CTRL: begin
+          read_value[CtrlEnable] = enable_q[ring_sel];
+          read_value[CtrlSecure] = secure_q[ring_sel];
+        end
+        RR_PROD: read_value[RingIdxW-1:0] = prod_q[ring_sel];
+        RR_CONS: read_value[RingIdxW-1:0] = cons_q[ring_sel];
+        RR_IRQ_STATUS: read_value[IrqW-1:0] = irq_status_q[ring_sel];
+        RR_IRQ_ENABLE: read_value[IrqW-1:0] = irq_enable_q[ring_sel];
+        RR_RING_STATUS: begin
+          read_value[RingStatusActive] = active[ring_sel];
+          read_value[RingStatusHalted] = halted_q[ring_sel];
+          read_value[RingStatusPhase]  = phase_q[ring_sel];
+        end
+        default: read_value = '0;
+      endcase
+    end
+  end
+
+  // APB RESPONSE
+  assign pready  = access;
+  assign pslverr = error;
+  assign prdata  = (access && !pwrite && !error) ? read_value : '0;
+
+  // SCHEDULER VIEW
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      ring_ready[r] = enable_q[r] && !halted_q[r] && (prod_q[r] != cons_q[r]) && !stop_now[r];
+    end
+  end
+
+  assign desc_base = desc_base_q;
+  assign cpl_base  = cpl_base_q;
+  assign cons      = cons_q;
+  assign phase     = phase_q;
+  assign secure    = secure_q;
+
+endmodule

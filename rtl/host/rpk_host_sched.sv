@@ -1,0 +1,458 @@
+// Round-robin ring scheduler and job lifecycle of the host interface.
+module rpk_host_sched
+  import rpk_pkg::*;
+  import rpk_host_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ring state
+    input logic [NumRings-1:0]                ring_ready,
+    input logic [NumRings-1:0][DescBaseW-1:0] desc_base,
+    input logic [NumRings-1:0][ CplBaseW-1:0] cpl_base,
+    input logic [NumRings-1:0][ RingIdxW-1:0] cons,
+    input logic [NumRings-1:0]                phase,
+    input logic [NumRings-1:0]                secure,
+    input logic [NumRings-1:0]                abort_write,
+
+    // job state for the registers
+    output logic             job_active,
+    output logic [RingW-1:0] job_ring,
+    output logic             record_done,
+    output logic             record_error,
+
+    // decode
+    output logic                    decode_start,
+    output desc_t                   decode_desc,
+    output logic                    decode_nonsecure,
+    input  logic                    decode_valid,
+    input  status_e                 decode_status,
+    input  job_t                    decode_job,
+    input  logic     [NumLoads-1:0] load_used,
+    input  dma_cmd_t [NumLoads-1:0] load_cmd,
+    input  dma_cmd_t                store_cmd,
+
+    rpk_dma_if.host   dma,
+    rpk_job_if.host   job,
+    rpk_sweep_if.host sweep
+);
+
+  sched_state_e             state_q;
+  sched_state_e             state_d;
+
+  // ROUND ROBIN
+  logic                     pick_valid;
+  logic         [RingW-1:0] pick_ring;
+  logic         [RingW-1:0] last_ring_q;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_ring  = '0;
+    for (int k = 1; k <= NumRings; k++) begin
+      logic [RingW-1:0] candidate;
+      candidate = last_ring_q + RingW'(k);
+      if (!pick_valid && ring_ready[candidate]) begin
+        pick_valid = 1'b1;
+        pick_ring  = candidate;
+      end
+    end
+  end
+
+  logic start_job;
+
+  assign start_job = (state_q == S_IDLE) && sweep.boot_done && pick_valid;
+
+  // JOB CONTEXT
+  logic [   RingW-1:0] ring_q;
+  logic [RingIdxW-1:0] index_q;
+  logic                phase_q;
+  logic                nonsecure_q;
+  logic [   AxiAw-1:0] desc_addr;
+  logic [   AxiAw-1:0] record_addr;
+  logic [   AxiAw-1:0] record_addr_q;
+  logic                active_q;
+
+  assign desc_addr   = {desc_base[pick_ring], 6'b0} + {24'b0, cons[pick_ring], 6'b0};
+  assign record_addr = {cpl_base[pick_ring], 4'b0} + {26'b0, cons[pick_ring], 4'b0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_ring_q <= '0;
+      ring_q      <= '0;
+      index_q     <= '0;
+      phase_q     <= 1'b0;
+      nonsecure_q <= 1'b0;
+    end else if (start_job) begin
+      last_ring_q <= pick_ring;
+      ring_q      <= pick_ring;
+      index_q     <= cons[pick_ring];
+      phase_q     <= phase[pick_ring];
+      nonsecure_q <= !secure[pick_ring];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_job) record_addr_q <= record_addr;
+  end
+
+  // COMMIT POINT AND ABORT
+  logic committed;
+  logic aborting_q;
+  logic abort_hit;
+
+  assign committed = (state_q == S_RECORD) && dma.record_issued;
+  assign abort_hit = active_q && abort_write[ring_q] && !aborting_q && !committed;
+
+  // DMA COMMAND PORT
+  dma_cmd_t             cmd_q;
+  logic                 cmd_valid_q;
+  logic                 cmd_accept;
+  logic                 cmd_load;
+  dma_cmd_t             cmd_next;
+  logic     [PendW-1:0] pending_q;
+  logic                 dma_busy;
+  logic                 dma_abort_q;
+
+  assign cmd_accept = cmd_valid_q && dma.cmd_ready;
+  assign dma_busy   = cmd_valid_q || (pending_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      pending_q   <= '0;
+    end else begin
+      if (cmd_load) cmd_valid_q <= 1'b1;
+      else if (cmd_accept || abort_hit) cmd_valid_q <= 1'b0;
+      pending_q <= pending_q + PendW'(cmd_accept) - PendW'(dma.done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_load) cmd_q <= cmd_next;
+  end
+
+  assign dma.cmd       = cmd_q;
+  assign dma.cmd_valid = cmd_valid_q;
+
+  // An abort is passed to the DMA in the cycle of its APB write. A registered
+  // abort would let a queued record raise AWVALID one cycle later.
+  assign dma.abort     = dma_abort_q || (abort_hit && dma_busy);
+
+  // FIRST BUS ERROR
+  logic       error_seen_q;
+  logic       error_write_q;
+  logic [1:0] error_resp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_seen_q  <= 1'b0;
+      error_write_q <= 1'b0;
+      error_resp_q  <= RespOkay;
+    end else if (start_job) begin
+      error_seen_q  <= 1'b0;
+      error_write_q <= 1'b0;
+      error_resp_q  <= RespOkay;
+    end else if (dma.done && dma.err && !error_seen_q && !aborting_q) begin
+      error_seen_q  <= 1'b1;
+      error_write_q <= dma.err_write;
+      error_resp_q  <= dma.err_resp;
+    end
+  end
+
+  // DESCRIPTOR
+  desc_t desc_q;
+
+  always_ff @(posedge clk) begin
+    if (dma.desc_valid && (state_q == S_FETCH)) desc_q <= desc_t'(dma.desc_data);
+  end
+
+  assign decode_desc      = desc_q;
+  assign decode_nonsecure = nonsecure_q;
+
+  // CYCLE COUNT
+  logic [CountW-1:0] cycles_q;
+  logic [CountW-1:0] cycles_next;
+  logic [  CountW:0] cycles_at_aw;
+  logic [CountW-1:0] record_cycles;
+
+  assign cycles_next   = (&cycles_q) ? cycles_q : cycles_q + CountW'(1);
+  assign cycles_at_aw  = {1'b0, cycles_q} + (CountW + 1)'(RecordAwDelay + 1);
+  assign record_cycles = cycles_at_aw[CountW] ? '1 : cycles_at_aw[CountW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_q <= '0;
+    end else if (start_job) begin
+      cycles_q <= '0;
+    end else begin
+      cycles_q <= cycles_next;
+    end
+  end
+
+  // SEQUENCER
+  logic                 start_q;
+  logic                 seq_running_q;
+  logic                 job_abort_q;
+  logic    [CountW-1:0] products0_q;
+  logic    [CountW-1:0] products1_q;
+  status_e              job_status;
+
+  assign job_status = job.status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      products0_q <= '0;
+      products1_q <= '0;
+    end else if (start_job) begin
+      products0_q <= '0;
+      products1_q <= '0;
+    end else if (job.done && seq_running_q) begin
+      products0_q <= job.products0;
+      products1_q <= job.products1;
+    end
+  end
+
+  // LOAD ISSUE
+  logic [NumLoads-1:0] loads_left_q;
+  logic [NumLoads-1:0] loads_left_d;
+  logic [NumLoads-1:0] load_pick;
+
+  // lowest remaining load, in the order A, B, N
+  assign load_pick = loads_left_q & (~loads_left_q + NumLoads'(1));
+
+  // RECORD
+  record_t record_next;
+  status_e record_status;
+  logic    record_bus_write;
+  logic [1:0] record_bus_resp;
+
+  always_comb begin
+    record_next           = '0;
+    record_next.status    = record_status;
+    record_next.phase     = phase_q;
+    record_next.bus_write = record_bus_write;
+    record_next.bus_resp  = record_bus_resp;
+    record_next.index     = index_q;
+    record_next.cycles    = record_cycles;
+    record_next.products0 = products0_q;
+    record_next.products1 = products1_q;
+  end
+
+  // LIFECYCLE
+  logic issue_room;
+  logic sweep_req_q;
+  logic sweep_seen_q;
+  logic seq_start;
+  logic decode_start_q;
+
+  assign issue_room = !cmd_valid_q || dma.cmd_ready;
+
+  always_comb begin
+    state_d            = state_q;
+    cmd_load           = 1'b0;
+    cmd_next           = '0;
+    cmd_next.nonsecure = nonsecure_q;
+    loads_left_d       = loads_left_q;
+    seq_start          = 1'b0;
+    record_done        = 1'b0;
+    record_status      = ST_OK;
+    record_bus_write   = 1'b0;
+    record_bus_resp    = RespOkay;
+
+    unique case (state_q)
+      S_IDLE: begin
+        if (start_job) begin
+          cmd_load           = 1'b1;
+          cmd_next.op        = DMA_FETCH;
+          cmd_next.nonsecure = !secure[pick_ring];
+          cmd_next.addr      = desc_addr;
+          cmd_next.len       = 16'd64;
+          state_d            = S_FETCH;
+        end
+      end
+
+      S_FETCH: begin
+        if (dma.done) begin
+          if (dma.err) begin
+            record_status    = ST_BUS_ERROR;
+            record_bus_write = dma.err_write;
+            record_bus_resp  = dma.err_resp;
+            state_d          = S_RECORD;
+          end else begin
+            state_d = S_DECODE;
+          end
+        end
+      end
+
+      S_DECODE: begin
+        if (decode_valid) begin
+          if (decode_status != ST_OK) begin
+            record_status = decode_status;
+            state_d       = S_RECORD;
+          end else begin
+            loads_left_d = load_used;
+            state_d      = S_LOAD;
+          end
+        end
+      end
+
+      S_LOAD: begin
+        if (loads_left_q != '0) begin
+          if (issue_room) begin
+            cmd_load     = 1'b1;
+            loads_left_d = loads_left_q & ~load_pick;
+            for (int i = 0; i < NumLoads; i++) begin
+              if (load_pick[i]) cmd_next = load_cmd[i];
+            end
+          end
+        end else if (!cmd_valid_q && (pending_q == '0)) begin
+          if (error_seen_q) begin
+            record_status    = ST_BUS_ERROR;
+            record_bus_write = error_write_q;
+            record_bus_resp  = error_resp_q;
+            state_d          = S_RECORD;
+          end else begin
+            state_d = S_START;
+          end
+        end
+      end
+
+      S_START: begin
+        if (job.idle) begin
+          seq_start = 1'b1;
+          state_d   = S_RUN;
+        end
+      end
+
+      S_RUN: begin
+        if (job.done) begin
+          if (job_status == ST_OK) begin
+            cmd_load = 1'b1;
+            cmd_next = store_cmd;
+            state_d  = S_STORE;
+          end else begin
+            record_status = job_status;
+            state_d       = S_RECORD;
+          end
+        end
+      end
+
+      S_STORE: begin
+        if (!cmd_valid_q && (pending_q == '0)) begin
+          if (error_seen_q) begin
+            record_status    = ST_BUS_ERROR;
+            record_bus_write = error_write_q;
+            record_bus_resp  = error_resp_q;
+          end
+          state_d = S_RECORD;
+        end
+      end
+
+      S_RECORD: begin
+        if (dma.done) begin
+          record_done = 1'b1;
+          state_d     = S_IDLE;
+        end
+      end
+
+      S_DRAIN: begin
+        if (!dma_abort_q && !job_abort_q && !seq_running_q && !cmd_valid_q && (pending_q == '0))
+        begin
+          state_d = S_SWEEP_REQ;
+        end
+      end
+
+      S_SWEEP_REQ: begin
+        if (!sweep.busy) state_d = S_SWEEP_WAIT;
+      end
+
+      S_SWEEP_WAIT: begin
+        if (sweep_seen_q && !sweep.busy) begin
+          record_status = ST_ABORTED;
+          state_d       = S_RECORD;
+        end
+      end
+
+      default: state_d = S_IDLE;
+    endcase
+
+    // Every state that enters S_RECORD loads the record command on the way.
+    if ((state_d == S_RECORD) && (state_q != S_RECORD)) begin
+      cmd_load           = 1'b1;
+      cmd_next           = '0;
+      cmd_next.op        = DMA_RECORD;
+      cmd_next.nonsecure = nonsecure_q;
+      cmd_next.addr      = record_addr_q;
+      cmd_next.len       = 16'd16;
+      cmd_next.record    = record_next;
+    end
+
+    if (abort_hit) begin
+      cmd_load     = 1'b0;
+      seq_start    = 1'b0;
+      record_done  = 1'b0;
+      loads_left_d = '0;
+      state_d      = S_DRAIN;
+    end
+  end
+
+  assign record_error = dma.err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q        <= S_IDLE;
+      active_q       <= 1'b0;
+      aborting_q     <= 1'b0;
+      loads_left_q   <= '0;
+      dma_abort_q    <= 1'b0;
+      start_q        <= 1'b0;
+      seq_running_q  <= 1'b0;
+      job_abort_q    <= 1'b0;
+      sweep_req_q    <= 1'b0;
+      sweep_seen_q   <= 1'b0;
+      decode_start_q <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      loads_left_q   <= loads_left_d;
+      start_q        <= seq_start;
+      sweep_req_q    <= (state_q == S_SWEEP_REQ) && !sweep.busy;
+
+      // Start decode a cycle after the fetch ends, because the descriptor
+      // can arrive in the same cycle as the done pulse.
+      decode_start_q <= (state_q == S_FETCH) && (state_d == S_DECODE);
+
+      if (start_job) active_q <= 1'b1;
+      else if (record_done) active_q <= 1'b0;
+
+      if (abort_hit) aborting_q <= 1'b1;
+      else if (record_done) aborting_q <= 1'b0;
+
+      if (seq_start) seq_running_q <= 1'b1;
+      else if (job.done) seq_running_q <= 1'b0;
+
+      if (abort_hit && seq_running_q && !job.done) job_abort_q <= 1'b1;
+      else if (job.done) job_abort_q <= 1'b0;
+
+      if (abort_hit && dma_busy) dma_abort_q <= 1'b1;
+      else if (dma.idle && (pending_q == '0) && !cmd_valid_q) dma_abort_q <= 1'b0;
+
+      if (state_q == S_SWEEP_REQ) sweep_seen_q <= 1'b0;
+      else if (sweep.busy) sweep_seen_q <= 1'b1;
+    end
+  end
+
+  // OUTPUTS
+  assign job.params   = decode_job;
+  assign job.start    = start_q;
+  assign job.abort    = job_abort_q;
+
+  assign sweep.req    = sweep_req_q;
+  assign sweep.kind   = SWEEP_WORK;
+  assign sweep.slot   = '0;
+
+  assign decode_start = decode_start_q;
+
+  assign job_active   = active_q;
+  assign job_ring     = ring_q;
+
+endmodule
