@@ -1,0 +1,178 @@
+// Port assertions of the exponent sequencer.
+module rpk_expseq_checker
+  import rpk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job port
+    input logic job_start,
+    input logic job_abort,
+    input logic job_idle,
+    input logic job_done,
+
+    // scratchpad port
+    input logic              spad_req,
+    input logic              spad_gnt,
+    input logic              spad_we,
+    input logic [SpadAw-1:0] spad_addr,
+    input logic [ WordW-1:0] spad_wdata,
+
+    // pair steps
+    input pair_step_t step,
+    input logic       step_valid,
+    input logic       step_ready,
+    input logic       pair_abort,
+    input logic       pair_clear,
+    input logic       pair_idle,
+
+    // pair buffers
+    input logic             pair_buf_req,
+    input logic             pair_buf_gnt,
+    input logic             pair_buf_we,
+    input logic [      2:0] pair_buf_sel,
+    input logic [WidxW-1:0] pair_buf_addr,
+    input logic [WordW-1:0] pair_buf_wdata,
+
+    // add/inv commands
+    input ai_cmd_t ai_cmd,
+    input logic    ai_valid,
+    input logic    ai_ready,
+    input logic    ai_abort,
+
+    // add/inv buffers
+    input logic             ai_buf_req,
+    input logic             ai_buf_gnt,
+    input logic             ai_buf_we,
+    input logic [      2:0] ai_buf_sel,
+    input logic [WidxW-1:0] ai_buf_addr,
+    input logic [WordW-1:0] ai_buf_wdata,
+
+    input logic trng_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ONE JOB AT A TIME
+  logic job_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) job_open <= 1'b0;
+    else if (job_start) job_open <= 1'b1;
+    else if (job_done) job_open <= 1'b0;
+  end
+
+  a_start_while_idle :
+  assert property (job_start |-> job_idle && (!job_open || job_done));
+  a_done_only_open :
+  assert property (job_done |-> job_open);
+  a_busy_while_open :
+  assert property (job_open && !job_done |-> !job_idle);
+  a_no_step_while_idle :
+  assert property (step_valid |-> job_open);
+  a_no_command_while_idle :
+  assert property (ai_valid |-> job_open);
+
+  // VALID HELD UNTIL READY
+  // Only a job abort may withdraw a request.
+  a_step_held :
+  assert property (step_valid && !step_ready && !job_abort |=> step_valid && $stable(step));
+  a_ai_held :
+  assert property (ai_valid && !ai_ready && !job_abort |=> ai_valid && $stable(ai_cmd));
+  a_spad_held :
+  assert property (spad_req && !spad_gnt && !job_abort |=> spad_req && $stable(
+      spad_we
+  ) && $stable(
+      spad_addr
+  ) && (!spad_we || $stable(
+      spad_wdata
+  )));
+  a_pair_buf_held :
+  assert property (pair_buf_req && !pair_buf_gnt && !job_abort |=> pair_buf_req && $stable(
+      pair_buf_we
+  ) && $stable(
+      pair_buf_sel
+  ) && $stable(
+      pair_buf_addr
+  ) && (!pair_buf_we || $stable(
+      pair_buf_wdata
+  )));
+  a_ai_buf_held :
+  assert property (ai_buf_req && !ai_buf_gnt && !job_abort |=> ai_buf_req && $stable(
+      ai_buf_we
+  ) && $stable(
+      ai_buf_sel
+  ) && $stable(
+      ai_buf_addr
+  ) && (!ai_buf_we || $stable(
+      ai_buf_wdata
+  )));
+
+  // LEGAL REQUESTS
+  a_vault_never_written :
+  assert property (spad_req && spad_we |-> !spad_addr[SpadAw-1]);
+  a_pair_sel_legal :
+  assert property (pair_buf_req |-> pair_buf_sel <= PairSelN0);
+  a_ai_sel_legal :
+  assert property (ai_buf_req |-> ai_buf_sel != 3'd6);
+  a_step_nonempty :
+  assert property (step_valid |-> step.mont0.en || step.mont1.en);
+  a_step_length :
+  assert property (step_valid |-> step.len_a != '0 && step.len_a <= LenW'(MaxWords));
+  a_no_buf_access_busy :
+  assert property (pair_buf_gnt |-> pair_idle);
+
+  // FLUSH AND CLEAR
+  a_pair_abort_pulse :
+  assert property (pair_abort |=> !pair_abort);
+  a_ai_abort_pulse :
+  assert property (ai_abort |=> !ai_abort);
+  a_clear_when_idle :
+  assert property (pair_clear |-> pair_idle);
+  a_clear_pulse :
+  assert property (pair_clear |=> !pair_clear);
+
+  a_no_entropy :
+  assert property (!trng_ready);
+
+endmodule
+
+bind rpk_expseq rpk_expseq_checker u_expseq_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job.start),
+    .job_abort     (job.abort),
+    .job_idle      (job.idle),
+    .job_done      (job.done),
+    .spad_req      (spad.req),
+    .spad_gnt      (spad.gnt),
+    .spad_we       (spad.we),
+    .spad_addr     (spad.addr),
+    .spad_wdata    (spad.wdata),
+    .step          (pair.step),
+    .step_valid    (pair.step_valid),
+    .step_ready    (pair.step_ready),
+    .pair_abort    (pair.abort),
+    .pair_clear    (pair.clear),
+    .pair_idle     (pair.idle),
+    .pair_buf_req  (pair_buf.req),
+    .pair_buf_gnt  (pair_buf.gnt),
+    .pair_buf_we   (pair_buf.we),
+    .pair_buf_sel  (pair_buf.sel),
+    .pair_buf_addr (pair_buf.addr),
+    .pair_buf_wdata(pair_buf.wdata),
+    .ai_cmd        (addinv.cmd),
+    .ai_valid      (addinv.cmd_valid),
+    .ai_ready      (addinv.cmd_ready),
+    .ai_abort      (addinv.abort),
+    .ai_buf_req    (addinv_buf.req),
+    .ai_buf_gnt    (addinv_buf.gnt),
+    .ai_buf_we     (addinv_buf.we),
+    .ai_buf_sel    (addinv_buf.sel),
+    .ai_buf_addr   (addinv_buf.addr),
+    .ai_buf_wdata  (addinv_buf.wdata),
+    .trng_ready    (trng_ready)
+);

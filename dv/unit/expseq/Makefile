@@ -1,0 +1,81 @@
+# Unit test of the exponent sequencer against behavioural models of the
+# pair, the add/inv unit and the scratchpad. REAL_UNITS=1 swaps the two
+# unit models for rtl/mont and rtl/addinv.
+
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/expseq
+JOBS  ?= 2
+SEED  ?= 3
+CASES  := modmul modinv modexp_pub unsupported abort random
+STALLS ?= 0 20 60
+
+RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_pkg.sv \
+       $(ROOT)/rtl/if/rpk_job_if.sv \
+       $(ROOT)/rtl/if/rpk_spad_if.sv \
+       $(ROOT)/rtl/if/rpk_pair_if.sv \
+       $(ROOT)/rtl/if/rpk_buf_if.sv \
+       $(ROOT)/rtl/if/rpk_addinv_if.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_rom.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_mover.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_check.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_recoder.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq.sv
+DV  := $(ROOT)/dv/checkers/rpk_expseq_checker.sv \
+       $(ROOT)/dv/checkers/rpk_expseq_mover_checker.sv \
+       $(ROOT)/dv/unit/expseq/rpk_spad_model.sv \
+       $(ROOT)/dv/unit/expseq/rpk_pair_model.sv \
+       $(ROOT)/dv/unit/expseq/rpk_addinv_model.sv \
+       $(ROOT)/dv/unit/expseq/rpk_expseq_tb.sv
+
+UNITS := $(ROOT)/rtl/wrap/rpk_rf_1r1w.sv \
+         $(wildcard $(ROOT)/rtl/mont/rpk_mont_pkg.sv) \
+         $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/mont/*.sv)) \
+         $(wildcard $(ROOT)/rtl/addinv/rpk_addinv_pkg.sv) \
+         $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/addinv/*.sv))
+
+VFLAGS := --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+          -x-assign unique -x-initial unique --top-module rpk_expseq_tb
+
+TB_BIN   := $(BUILD)/obj/Vrpk_expseq_tb
+REAL_BIN := $(BUILD)/real/Vrpk_expseq_tb
+
+.PHONY: test lint build cases real
+
+build: $(TB_BIN)
+
+$(TB_BIN): $(RTL) $(DV)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) -Mdir $(BUILD)/obj $(RTL) $(DV) > $(BUILD)/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/build.log; exit 1; }
+
+# Every case file must run to its summary line with no failure, at each
+# rate of withheld gnt and ready in the unit models.
+test: $(TB_BIN)
+	@set -e; for stall in $(STALLS); do for c in $(CASES); do \
+	  log=$(BUILD)/$$c.stall$$stall.log; \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=$$stall \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "expseq_$$c stall=$$stall FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "expseq_$$c stall=$$stall: no summary"; exit 1; }; \
+	  echo "expseq_$$c stall=$$stall: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
+	done; done
+
+real: $(RTL) $(DV)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) -DRPK_REAL_UNITS -Mdir $(BUILD)/real $(RTL) $(UNITS) $(DV) \
+	  > $(BUILD)/real_build.log 2>&1 || { tail -30 $(BUILD)/real_build.log; exit 1; }
+	@set -e; for c in $(CASES); do \
+	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $(BUILD)/real_$$c.log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $(BUILD)/real_$$c.log; echo "expseq_$$c FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $(BUILD)/real_$$c.log || { echo "expseq_$$c: no summary"; exit 1; }; \
+	  echo "expseq_$$c: $$(grep -E 'passed, [0-9]+ failed' $(BUILD)/real_$$c.log)"; \
+	done
+
+lint:
+	verilator --lint-only -Wall --top-module rpk_expseq_tb $(RTL) $(DV)
+	slang --top rpk_expseq_tb $(RTL) $(DV)
+
+cases:
+	python3 $(ROOT)/dv/tests/gen_expseq_cases.py
