@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+filelist=$1
+out=$2
+export RPK_TOP=${3:-rpk_top}
+syn_dir=$(cd "$(dirname "$0")" && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+export TMPDIR=${TMPDIR:-/tmp}
+export TERM=${TERM:-dumb}
+
+for tool in yosys sta python3; do
+  command -v "$tool" > /dev/null || { echo "synth: $tool not found"; echo "RESULT FAIL synth_tools"; exit 1; }
+done
+
+mkdir -p "$out/lib"
+rm -f "$out"/netlist.v "$out"/stat.txt "$out"/memories.txt "$out"/sta_*.rpt
+
+# SLOW CORNER LIBRARIES
+# abc and stat want plain liberty files, so the gzipped ones are unpacked.
+cell_libs=""
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  src=$lib_dir/asap7sc7p5t_$group.lib
+  dst=$out/lib/asap7sc7p5t_$group.lib
+  if [ -f "$src.gz" ]; then
+    gzip -dc "$src.gz" > "$dst"
+  else
+    cp "$src" "$dst"
+  fi
+  cell_libs="$cell_libs $dst"
+done
+macro_libs="$lib_dir/fakeram_256x64.lib $lib_dir/fakeregfile_64x64.lib"
+
+export RPK_FILELIST=$filelist
+export RPK_OUT=$out
+export RPK_CELL_LIBS=$cell_libs
+export RPK_MACRO_LIBS=$macro_libs
+export RPK_SDC=${RPK_SDC:-$syn_dir/rpk.sdc}
+
+# SYNTHESIS
+if ! yosys -q -l "$out/synth.log" -c "$syn_dir/synth.tcl" > "$out/yosys.out" 2>&1; then
+  grep -i "error" "$out/synth.log" | head -20
+  echo "RESULT FAIL synth_yosys"
+  exit 1
+fi
+
+# TIMING
+if ! sta -no_splash -exit "$syn_dir/sta.tcl" > "$out/sta.log" 2>&1; then
+  tail -30 "$out/sta.log"
+  echo "RESULT FAIL synth_sta"
+  exit 1
+fi
+
+python3 "$syn_dir/report.py" "$out"
