@@ -1,0 +1,307 @@
+Ruacana-PKE testbench
+=====================
+
+The top-level testbench ``rpk_tb`` puts ``rpk_top`` between behavioral models
+of the devices around it. An AXI4 memory answers the DMA, a TRNG source and a
+key manager feed their ports, and a Q-Channel controller drives ``qreqn``. The
+tests drive the APB port through a driver task in the testbench. Every model
+and checker runs in every simulation, and each one counts its own errors, so
+a single verdict line at the end covers them all.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Instance
+     - Module
+     - Role
+   * - ``dut``
+     - ``rpk_top``
+     - Design under test, every port connected by name.
+   * - ``u_mem``
+     - ``rpk_axi_mem``
+     - AXI4 subordinate memory on the DMA port.
+   * - ``u_trng``
+     - ``rpk_trng_model``
+     - Random word source on the TRNG port.
+   * - ``u_km``
+     - ``rpk_km_model``
+     - Key manager on the key port.
+   * - ``u_qch``
+     - ``rpk_qch_model``
+     - Q-Channel power controller.
+   * - ``u_axi_chk``
+     - ``rpk_axi_checker``
+     - AXI4 port rules as concurrent assertions.
+   * - ``u_apb_chk``
+     - ``rpk_apb_checker``
+     - APB4 port rules as concurrent assertions.
+
+The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
+themselves are included into the module (``rpk_fw.svh`` and
+``rpk_tests.svh``), so they call the API below without a hierarchical prefix
+and reach the models as ``u_mem``, ``u_trng``, ``u_km`` and ``u_qch``. The log
+record types and the seeded generator live in ``rpk_tb_pkg``.
+
+The testbench drives every port 0.2 ns after the rising edge, with blocking
+assignments. We do not drive with nonblocking assignments from tasks because
+Verilator 5.052 can commit two of them to one signal in one time step in the
+wrong order, which turned a back-to-back APB transfer into a transfer with
+``penable`` high and ``psel`` low. The models sample at the rising edge and
+drive their own outputs with nonblocking assignments from one clocked process
+each.
+
+Building and running
+--------------------
+
+The file list ``dv/dv.f`` holds the testbench in compile order, with paths
+from the repository root. It follows the RTL list, and the reference model's
+DPI source is linked with OpenSSL:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wall -Wno-fatal -j 2 \
+     --top-module rpk_tb --timescale 1ns/1ps \
+     -f rtl/rpk.f -f dv/dv.f dv/model/rpk_bn_dpi.c -LDFLAGS -lcrypto
+
+``--timescale`` is needed because only ``rpk_tb`` carries a timescale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+T=<name>``
+     - required
+     - Test passed to ``run_test``. Without it the run fails.
+   * - ``+SEED=<n>``
+     - 1
+     - Seeds ``$urandom`` of the main process once, and every model's own
+       stream.
+   * - ``+BITS=<n>``
+     - 0
+     - Operand size for tests that take one. 0 leaves the choice to the test.
+   * - ``+TIMEOUT=<n>``
+     - 20,000,000
+     - Cycle watchdog.
+
+The main process resets the DUT and the memory for 16 cycles, calls
+``run_test``, waits two cycles and gives the verdict. The run prints exactly
+one line ``TEST <name> SEED=<seed> PASS`` and ends with ``$finish``, or prints
+``TEST <name> SEED=<seed> FAIL errors=<n>`` and ends with ``$fatal``, so the
+exit code is nonzero. The error count adds the testbench's ``tb_error`` calls
+and the errors of every model and checker. A test that never increments
+``tb_check_count`` fails with one error. When the watchdog expires the run
+prints ``TEST <name> SEED=<seed> FAIL watchdog`` and exits nonzero. Every error
+is printed as a line starting with ``ERROR:`` and ending with the cycle.
+
+Test API
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Name
+     - Behaviour
+   * - ``apb_write(addr, data, secure, slverr)``
+     - One APB4 write with ``pstrb`` 4'hf and ``pprot`` {0, !secure, 0}.
+   * - ``apb_write_strb(addr, data, strb, secure, slverr)``
+     - The same with chosen strobes.
+   * - ``apb_read(addr, secure, data, slverr)``
+     - One APB4 read. ``pstrb`` is 0.
+   * - ``wait_cycles(n)``
+     - Returns at the n-th rising edge.
+   * - ``cycle_now()``
+     - Rising edges since time 0.
+   * - ``dut_reset(cycles, with_memory)``
+     - Holds ``rst_n`` low for ``cycles`` cycles. With ``with_memory`` the
+       memory model is reset too and drops its transactions in flight.
+       Without it the memory keeps them, which is legal only after a granted
+       Q-Channel request.
+   * - ``tb_error(msg)``
+     - Prints ``ERROR: <msg> (cycle <n>)`` and counts an error.
+   * - ``irq_w``
+     - Follows ``dut.irq``.
+   * - ``tb_seed``, ``tb_bits``, ``test_name``
+     - Plusarg values.
+   * - ``tb_check_count``, ``tb_error_count``
+     - Checks run and errors found by the tests.
+
+The APB tasks run a setup phase and then an access phase, wait for
+``pready`` and return ``prdata`` and ``pslverr``. ``psel`` falls after the
+transfer unless the next task is called in the same time step, which gives a
+back-to-back transfer. Tasks called from parallel threads take turns.
+``dut_reset`` returns just after ``rst_n`` rises, so an APB task called
+straight after it starts its setup phase in the first cycle after reset.
+
+AXI4 memory model
+-----------------
+
+The memory is sparse, a byte array keyed by address. Unwritten bytes read as 0,
+or as the value of the latest fill region that covers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Function
+     - Behaviour
+   * - ``write_byte(addr, data)``, ``read_byte(addr)``
+     - One byte, no bus traffic.
+   * - ``write_bytes(addr, data[$])``, ``read_bytes(addr, len, data[$])``
+     - A byte string from ``addr`` upward.
+   * - ``fill(addr, len, value)``
+     - Writes ``len`` bytes of ``value``.
+   * - ``set_region_fill(lo, hi, value)``
+     - Unwritten bytes in [lo, hi] read as ``value``.
+   * - ``set_latency(min, max)``
+     - Random latency for every burst, 1 <= min <= max. Default 1 to 16.
+   * - ``set_fixed_latency(cycles)``
+     - Exact latency, no backpressure and no gaps.
+   * - ``set_backpressure(percent)``
+     - Random low cycles on ``arready``, ``awready`` and ``wready``, and
+       random gaps before R beats and B responses. Leaves fixed mode.
+   * - ``set_aw_waits_for_w(on)``
+     - ``awready`` only once a W beat of that burst has been accepted or is
+       being presented.
+   * - ``add_error(lo, hi, resp, on_read, on_write)``, ``clear_errors()``
+     - SLVERR or DECERR on every beat whose 16-byte window touches [lo, hi].
+   * - ``set_legal_range(lo, hi)``, ``add_legal_range(lo, hi)``,
+       ``clear_legal_ranges()``
+     - Bytes read or strobed outside every legal range are errors. With no
+       range set, every address is legal.
+   * - ``clear_logs()``
+     - Empties the logs and restarts the maxima from the current counts.
+   * - ``reset_model()``
+     - Back to the state after elaboration: contents, regions, ranges, logs
+       and configuration.
+   * - ``final_check()``
+     - Called by the verdict. W beats that never got an AW are an error.
+
+Latency counts from the AR handshake cycle to the first cycle with
+``rvalid`` high. At a latency of 100 the first beat of an AR accepted in cycle
+c is presented in cycle c + 100 and the rest follow back to back while
+``rready`` is high. A burst whose data channel is still busy with an earlier
+burst waits for it, because R data is in order. A B response follows the
+later of the AW and the last W beat by the same latency. Outstanding
+transactions are unlimited, and responses are in order.
+
+Writes apply ``wstrb`` byte by byte, with byte lane i of a beat at the beat's
+16-byte aligned address plus i. A beat that touches an error range is not
+written, and the burst's B carries the error. R beats with an error carry
+random data. The memory reads its contents when it presents a beat, so a
+write that completes before a beat is presented is seen by that beat.
+
+The memory has its own reset, which follows ``rst_n`` when ``dut_reset`` is
+called with ``with_memory``. While it is low the memory drops every
+transaction in flight and holds its ready and valid outputs low. Contents,
+configuration and logs are kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Log or counter
+     - Contents
+   * - ``ar_log``, ``aw_log``
+     - One ``axi_addr_rec_t`` per handshake: ``addr``, ``len``, ``size``,
+       ``burst``, ``prot``, ``cache`` and the handshake ``cycle``.
+   * - ``w_log``
+     - One ``axi_w_rec_t`` per W beat once its AW is known: ``addr`` (byte
+       lane 0), ``strb``, ``data`` and the W handshake ``cycle``.
+   * - ``reads_outstanding``, ``writes_outstanding``
+     - ARs without their last R beat, AWs without their B.
+   * - ``max_reads_outstanding``, ``max_writes_outstanding``
+     - Maxima since the last ``clear_logs``.
+
+The memory reports these errors itself: an ID other than 0, a size other than
+16 bytes, a burst type other than INCR, a length over 16 beats, a burst that
+crosses 4 KiB, an exclusive access, ``wlast`` on the wrong beat, W beats
+without an AW at the end of the test, and accesses outside the legal ranges.
+
+Other models
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Model
+     - Knobs and state
+     - Behaviour
+   * - TRNG
+     - ``set_starve(on)``, ``set_rate(percent)``, ``words_taken[$]``,
+       ``clear_log()``
+     - Offers a new word from its seeded stream on ``percent`` of idle cycles
+       (default 100). Starving stops new offers, and a word already offered
+       stays valid until taken. Every word taken is logged.
+   * - Key manager
+     - ``load_stream(words[$], last_at)``, ``stream_done()``,
+       ``set_rate(percent)``, ``words_taken[$]``, ``streams_dropped``,
+       ``clear_log()``
+     - Streams the loaded words only while ``km_req`` is high. ``km_last`` is
+       raised on word ``last_at``, so a test can misplace it or leave it out.
+       When ``km_req`` falls the rest of the stream, the word on the port
+       included, is dropped. ``stream_done()`` is true when no word is left.
+       A new ``load_stream`` replaces a stream not yet sent.
+   * - Q-Channel
+     - ``request(accepted)``, ``release_request()``,
+       ``set_response_timeout(cycles)``, ``last_response``, ``accepts``,
+       ``denials``, ``qactive_cycles``
+     - ``request`` waits for Q_RUN, lowers ``qreqn`` and waits for
+       ``qacceptn`` low (accepted) or ``qdeny`` high (denied).
+       ``release_request`` raises ``qreqn`` and waits for Q_RUN through
+       Q_EXIT or Q_CONTINUE. ``release`` is a keyword, hence the name.
+
+The TRNG and the key manager report ``trng_ready``, ``km_req`` or ``km_ready``
+high while ``rst_n`` is low, and the key manager reports a word taken with
+``km_req`` low. The Q-Channel model checks the device's side of the protocol
+every cycle out of reset: ``qacceptn`` and ``qdeny`` never change together,
+``qacceptn`` low with ``qdeny`` high never occurs, ``qacceptn`` falls and
+``qdeny`` rises only on a pending request, and ``qacceptn`` rises and
+``qdeny`` falls only with ``qreqn`` high. It also checks its own ``qreqn``
+changes. A device that neither accepts nor denies within the response
+timeout (default 10,000 cycles) is an error, and ``qreqn`` then stays low
+because the controller cannot leave Q_REQUEST.
+
+Note that in this build the block holds ``qacceptn`` high and ``qdeny`` low
+(Ruacana-PKE interface, section Ports), so every ``request`` call ends in that
+timeout error.
+
+Protocol checkers
+-----------------
+
+The checkers are instantiated in ``rpk_tb`` on the port signals. Each failure
+prints an ``ERROR:`` line and is counted in the verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Rules
+   * - ``rpk_axi_checker``
+     - AW, W and AR valid held until ready with a stable payload, and the same
+       for R and B. No ``awvalid``, ``wvalid`` or ``arvalid`` while ``rst_n``
+       is low. ID 0, size 16 bytes, INCR, at most 16 beats, no 4 KiB
+       crossing, ``AxLOCK`` 0, ``AxCACHE`` 4'b0010, ``AxPROT[0]`` and
+       ``AxPROT[2]`` 0. At most eight ARs and eight AWs outstanding. No R beat
+       or B response without a transaction outstanding. ``wlast`` exactly on
+       the last beat of each burst, in AW order, also when W beats run ahead
+       of their AW.
+   * - ``rpk_apb_checker``
+     - ``pready`` low while ``rst_n`` is low, high only in an access phase,
+       and high in every access phase (no wait states). A read with
+       ``pslverr`` returns 0. On the requester side: ``penable`` only with
+       ``psel``, a setup phase followed by its access phase with the same
+       address, control and data, the access phase held until ``pready``,
+       ``penable`` low after the transfer, and ``pstrb`` 0 on reads.
+
+Assertions are disabled while ``rst_n`` is low, except the reset rules. The
+outstanding counts and the burst tracking restart at reset.

@@ -1,0 +1,460 @@
+`timescale 1ns / 1ps
+
+module rpk_tb;
+  import rpk_pkg::*;
+  import rpk_tb_pkg::*;
+
+  localparam realtime HalfPeriod = 1.25ns;  // 400 MHz
+  localparam realtime DriveSkew = 0.2ns;
+  localparam int ResetCycles = 16;
+
+  // CLOCK, RESET AND CYCLE COUNT
+  logic            clk = 0;
+  logic            rst_n = 0;
+  logic            mem_rst_n = 0;  // interconnect port of the memory model
+  realtime         last_rise = -1.0;
+  /* verilator lint_off PROCASSINIT */  // counts from time 0, not from reset
+  longint unsigned cycle_count = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  // The rise time is recorded before the edge, so a task resumed by this
+  // edge can tell that it may drive in the current cycle.
+  initial begin
+    forever begin
+      #HalfPeriod;
+      last_rise = $realtime;
+      clk = 1;
+      #HalfPeriod;
+      clk = 0;
+    end
+  end
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // TEST STATE
+  string                        test_name = "";
+  int unsigned                  tb_seed = 1;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the tests
+  int                           tb_bits = 0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  longint unsigned              tb_timeout = 20_000_000;
+  int                           tb_check_count = 0;
+  int                           tb_error_count = 0;
+  logic                         irq_w;
+  bit                           apb_busy = 0;
+
+  // DUT PORTS
+  logic                         test_en = 0;
+
+  logic            [ ApbAw-1:0] paddr = '0;
+  logic                         psel = 0;
+  logic                         penable = 0;
+  logic                         pwrite = 0;
+  logic            [ ApbDw-1:0] pwdata = '0;
+  logic            [       3:0] pstrb = '0;
+  logic            [       2:0] pprot = '0;
+  logic                         pready;
+  logic            [ ApbDw-1:0] prdata;
+  logic                         pslverr;
+
+  logic            [AxiIdW-1:0] m_axi_awid;
+  logic            [ AxiAw-1:0] m_axi_awaddr;
+  logic            [       7:0] m_axi_awlen;
+  logic            [       2:0] m_axi_awsize;
+  logic            [       1:0] m_axi_awburst;
+  logic                         m_axi_awlock;
+  logic            [       3:0] m_axi_awcache;
+  logic            [       2:0] m_axi_awprot;
+  logic                         m_axi_awvalid;
+  logic                         m_axi_awready;
+  logic            [ AxiDw-1:0] m_axi_wdata;
+  logic            [ AxiSw-1:0] m_axi_wstrb;
+  logic                         m_axi_wlast;
+  logic                         m_axi_wvalid;
+  logic                         m_axi_wready;
+  logic            [AxiIdW-1:0] m_axi_bid;
+  logic            [       1:0] m_axi_bresp;
+  logic                         m_axi_bvalid;
+  logic                         m_axi_bready;
+  logic            [AxiIdW-1:0] m_axi_arid;
+  logic            [ AxiAw-1:0] m_axi_araddr;
+  logic            [       7:0] m_axi_arlen;
+  logic            [       2:0] m_axi_arsize;
+  logic            [       1:0] m_axi_arburst;
+  logic                         m_axi_arlock;
+  logic            [       3:0] m_axi_arcache;
+  logic            [       2:0] m_axi_arprot;
+  logic                         m_axi_arvalid;
+  logic                         m_axi_arready;
+  logic            [AxiIdW-1:0] m_axi_rid;
+  logic            [ AxiDw-1:0] m_axi_rdata;
+  logic            [       1:0] m_axi_rresp;
+  logic                         m_axi_rlast;
+  logic                         m_axi_rvalid;
+  logic                         m_axi_rready;
+
+  logic                         km_req;
+  logic                         km_valid;
+  logic                         km_ready;
+  logic            [ WordW-1:0] km_data;
+  logic                         km_last;
+
+  logic                         trng_valid;
+  logic                         trng_ready;
+  logic            [ WordW-1:0] trng_data;
+
+  logic                         qreqn;
+  logic                         qacceptn;
+  logic                         qdeny;
+  logic                         qactive;
+
+  logic                         irq;
+
+  assign irq_w = irq;
+
+  // DESIGN UNDER TEST
+  rpk_top dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (test_en),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .km_req       (km_req),
+      .km_valid     (km_valid),
+      .km_ready     (km_ready),
+      .km_data      (km_data),
+      .km_last      (km_last),
+      .trng_valid   (trng_valid),
+      .trng_ready   (trng_ready),
+      .trng_data    (trng_data),
+      .qreqn        (qreqn),
+      .qacceptn     (qacceptn),
+      .qdeny        (qdeny),
+      .qactive      (qactive),
+      .irq          (irq)
+  );
+
+  // MODELS
+  rpk_axi_mem u_mem (
+      .clk          (clk),
+      .rst_n        (mem_rst_n),
+      .cycle        (cycle_count),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_awsize (m_axi_awsize),
+      .s_axi_awburst(m_axi_awburst),
+      .s_axi_awlock (m_axi_awlock),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot (m_axi_awprot),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arlock (m_axi_arlock),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready)
+  );
+
+  rpk_trng_model u_trng (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle_count),
+      .trng_valid(trng_valid),
+      .trng_data (trng_data),
+      .trng_ready(trng_ready)
+  );
+
+  rpk_km_model u_km (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle_count),
+      .km_req  (km_req),
+      .km_valid(km_valid),
+      .km_data (km_data),
+      .km_last (km_last),
+      .km_ready(km_ready)
+  );
+
+  rpk_qch_model u_qch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle_count),
+      .qreqn   (qreqn),
+      .qacceptn(qacceptn),
+      .qdeny   (qdeny),
+      .qactive (qactive)
+  );
+
+  // PROTOCOL CHECKERS
+  rpk_axi_checker u_axi_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  rpk_apb_checker u_apb_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  // VERDICT HELPERS
+  function automatic longint unsigned cycle_now();
+    return cycle_count;
+  endfunction
+
+  function automatic void tb_error(string msg);
+    tb_error_count++;
+    $display("ERROR: %s (cycle %0d)", msg, cycle_count);
+  endfunction
+
+  function automatic int total_errors();
+    return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
+        int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
+        int'(u_apb_chk.error_count);
+  endfunction
+
+  // Every port the testbench drives changes DriveSkew after a rising edge,
+  // with blocking assignments, because two nonblocking assignments to one
+  // signal in one time step can commit in the wrong order under Verilator's
+  // timing scheduler.
+  task automatic drive_slot();
+    realtime slot;
+    if (last_rise < 0.0 || $realtime > last_rise + DriveSkew) @(posedge clk);
+    slot = last_rise + DriveSkew;
+    /* verilator lint_off ZERODLY */  // the delay is positive whenever it runs
+    if ($realtime < slot) #(slot - $realtime);
+    /* verilator lint_on ZERODLY */
+  endtask
+
+  // TEST API
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Returns just after rst_n rises, so a caller can drive a port in the
+  // first cycle after reset.
+  task automatic dut_reset(input int cycles, input bit with_memory);
+    if (cycles < 1) begin
+      tb_error($sformatf("dut_reset(%0d) needs at least one cycle", cycles));
+      return;
+    end
+    drive_slot();
+    rst_n = 0;
+    if (with_memory) mem_rst_n = 0;
+    repeat (cycles) @(posedge clk);
+    drive_slot();
+    rst_n     = 1;
+    mem_rst_n = 1;
+  endtask
+
+  // APB DRIVER
+  // A transfer called right after another one, in the same cycle, starts
+  // its setup phase back to back.
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data_in,
+                              input logic [3:0] strb, input bit secure,
+                              output logic [31:0] data_out, output bit slverr);
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1;
+    drive_slot();
+
+    // setup phase
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = write ? data_in : '0;
+    pstrb   = write ? strb : '0;
+    pprot   = {1'b0, !secure, 1'b0};
+    psel    = 1;
+    penable = 0;
+    @(posedge clk);
+    drive_slot();
+
+    // access phase
+    penable = 1;
+    do @(posedge clk); while (!pready);
+    data_out = prdata;
+    slverr   = pslverr;
+    drive_slot();
+    psel     = 0;
+    penable  = 0;
+    apb_busy = 0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit secure,
+                           output bit slverr);
+    logic [31:0] unused_data;
+    apb_transfer(1, addr, data, 4'hf, secure, unused_data, slverr);
+  endtask
+
+  task automatic apb_write_strb(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, input bit secure, output bit slverr);
+    logic [31:0] unused_data;
+    apb_transfer(1, addr, data, strb, secure, unused_data, slverr);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, input bit secure, output logic [31:0] data,
+                          output bit slverr);
+    apb_transfer(0, addr, '0, 4'h0, secure, data, slverr);
+  endtask
+
+  // TESTS
+  `include "rpk_fw.svh"
+  `include "rpk_tests.svh"
+
+  // VERDICT
+  task automatic finish_test();
+    int errors;
+    repeat (2) @(posedge clk);
+    u_mem.final_check();
+    if (tb_check_count == 0) tb_error("the test ran no checks");
+    errors = total_errors();
+    if (errors == 0) begin
+      $display("TEST %s SEED=%0d PASS", test_name, tb_seed);
+      $finish;
+    end else begin
+      $display("TEST %s SEED=%0d FAIL errors=%0d", test_name, tb_seed, errors);
+      $fatal(1);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle_count >= tb_timeout) begin
+      $display("TEST %s SEED=%0d FAIL watchdog", test_name, tb_seed);
+      $fatal(1);
+    end
+  end
+
+  // MAIN
+  initial begin : main
+    process self;
+    longint unsigned timeout_arg;
+
+    if (!$value$plusargs("T=%s", test_name)) test_name = "";
+    void'($value$plusargs("SEED=%d", tb_seed));
+    void'($value$plusargs("BITS=%d", tb_bits));
+    if ($value$plusargs("TIMEOUT=%d", timeout_arg)) tb_timeout = timeout_arg;
+
+    self = process::self();
+    self.srandom(tb_seed);
+    u_mem.set_seed(tb_seed);
+    u_trng.set_seed(tb_seed);
+    u_km.set_seed(tb_seed);
+
+    if (test_name == "") begin
+      tb_error("no test named, run with +T=<name>");
+      finish_test();
+    end
+
+    dut_reset(ResetCycles, 1);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule
