@@ -10,8 +10,10 @@ VERILATOR ?= verilator
 
 RTL_F := rtl/rpk.f
 DV_F := dv/dv.f
+CHK_F := dv/checkers/units.f
+VLT := rtl/rpk.vlt
 RTL_SRC := $(shell cat $(RTL_F))
-DV_SRC := $(shell test -f $(DV_F) && grep -v '^-' $(DV_F))
+DV_SRC := $(shell grep -hv '^[-+]' $(DV_F) $(CHK_F)) $(wildcard dv/tests/*.svh)
 
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2
@@ -27,10 +29,11 @@ lint:
 	@bash dv/run_lint.sh $(RTL_F) $(BUILD)/lint
 
 # TOP-LEVEL TESTBENCH
-$(TB_BIN): $(RTL_SRC) $(DV_SRC) $(TB_DPI) $(RTL_F) $(DV_F)
+$(TB_BIN): $(RTL_SRC) $(DV_SRC) $(TB_DPI) $(RTL_F) $(DV_F) $(CHK_F) $(VLT)
 	@mkdir -p $(BUILD)/tb
 	$(VERILATOR) --binary $(VFLAGS) --top-module rpk_tb -Mdir $(BUILD)/tb -o Vrpk_tb \
-	  -Idv/tb -Idv/tests -Idv/model -f $(RTL_F) -f $(DV_F) $(abspath $(TB_DPI)) \
+	  --timescale 1ns/1ps -Idv/tb -Idv/tests -Idv/model $(VLT) -f $(RTL_F) -f $(CHK_F) \
+	  -f $(DV_F) $(abspath $(TB_DPI)) \
 	  -LDFLAGS -lcrypto > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 

@@ -102,10 +102,12 @@ Ports
      - 1
      - Interrupt, level, high while any ring has an enabled status bit set.
 
-In this build the key-manager, TRNG and Q-Channel ports are held at their idle
-values: ``km_req``, ``km_ready`` and ``trng_ready`` are low, ``qacceptn`` is
-high, ``qdeny`` is low and ``qactive`` is high. The block never grants
-quiescence.
+In this build the key-manager and TRNG ports are held at their idle values
+(``km_req``, ``km_ready`` and ``trng_ready`` low). The block never grants
+quiescence: ``qacceptn`` stays high, ``qactive`` stays high, and every
+request is denied (``qdeny`` follows the synchronized inverse of ``qreqn``, so
+it rises a few cycles after ``qreqn`` falls and falls a few cycles after it
+rises again).
 
 Operation
 ---------
@@ -646,6 +648,10 @@ subordinate drops every transaction in flight. An integrator who resets the
 block alone must first obtain a granted Q-Channel quiescence request, which
 guarantees that no AXI transaction is open. In this build the block never
 grants quiescence, so it must be reset together with its interconnect port.
+
+With a synchronous reset a flop clears only at the first clock edge of the
+reset, so the AXI and APB valid and ready outputs listed above are also
+forced low by ``rst_n`` itself.
 
 Rules for parts not in this build
 ---------------------------------

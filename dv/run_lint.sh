@@ -6,7 +6,7 @@ out=$2
 mkdir -p "$out"
 fail=0
 
-if verilator --lint-only -Wall --top-module rpk_top -f "$filelist" > "$out/verilator.log" 2>&1; then
+if verilator --lint-only -Wall --top-module rpk_top rtl/rpk.vlt -f "$filelist" > "$out/verilator.log" 2>&1; then
   echo "RESULT PASS lint_verilator"
 else
   head -60 "$out/verilator.log"

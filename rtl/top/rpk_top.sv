@@ -204,10 +204,21 @@ module rpk_top
   );
 
   // POWER CONTROL
-  // The Q-Channel is not implemented in this build. The block never grants
-  // quiescence and always asks to keep its clock.
+  // Quiescence is not supported in this build, so every Q-Channel request is
+  // denied and the block always asks to keep its clock.
+  logic qreqn_sync;
+
+  rpk_sync #(
+      .ResetValue(1'b1)
+  ) u_qreqn_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (qreqn),
+      .q    (qreqn_sync)
+  );
+
   assign qacceptn = 1'b1;
-  assign qdeny    = 1'b0;
+  assign qdeny    = ~qreqn_sync;
   assign qactive  = 1'b1;
 
 endmodule

@@ -1,0 +1,10 @@
+dv/checkers/rpk_host_checker.sv
+dv/checkers/rpk_dma_fifo_checker.sv
+dv/checkers/rpk_dma_checker.sv
+dv/checkers/rpk_spad_checker.sv
+dv/checkers/rpk_mont_checker.sv
+dv/checkers/rpk_mont_pair_checker.sv
+dv/checkers/rpk_mont_bind.sv
+dv/checkers/rpk_addinv_checker.sv
+dv/checkers/rpk_expseq_checker.sv
+dv/checkers/rpk_expseq_mover_checker.sv
