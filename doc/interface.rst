@@ -145,10 +145,14 @@ Registers
 ---------
 
 The APB port has no wait states: ``pready`` is high in every access phase and
-low outside transfers. Registers are 32 bits wide. An access to an unmapped
-address, a write with ``pstrb`` other than ``4'b1111``, a write to a
-read-only register, or a write that a rule below forbids completes with
-``pslverr`` high and changes nothing. A read with ``pslverr`` returns 0.
+low outside transfers. Registers are 32 bits wide and word aligned. An access
+to an unmapped or unaligned address (``paddr[1:0]`` not 0), a write with
+``pstrb`` other than ``4'b1111``, a write to a read-only register, or a write
+that a rule below forbids completes with ``pslverr`` high and changes
+nothing. A read with ``pslverr`` returns 0. Reserved bits read as 0 and are
+ignored on writes, except in ``SIZE`` and ``PROD``, where a write with any
+bit set outside the field gives ``pslverr``. A read of the write-only
+``ABORT`` register returns 0 without ``pslverr``.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -173,7 +177,8 @@ Global registers
      - ``STATUS``
      - RO
      - [0] ``SWEEP``: a scratchpad sweep runs (the reset sweep included).
-       [1] ``BUSY``: a job runs. [3:2] ring of the running job.
+       [1] ``BUSY``: a job runs. [3:2] ring of the running job, 0 when none
+       runs. Readable by every access.
    * - 0x00C
      - ``IRQ_SUMMARY``
      - RO
@@ -263,7 +268,8 @@ Access rules:
 * Clearing ``ENABLE`` stops further fetches from the ring. A job already
   fetched runs to completion with the security and addresses it started with,
   and ``ACTIVE`` stays high until its record's write response returns.
-* Setting ``ENABLE`` clears ``HALTED``.
+* Setting ``ENABLE`` clears ``HALTED``. If a failed record write halts the
+  ring in the cycle a ``CTRL`` write sets ``ENABLE``, the halt wins.
 
 Ring indices and phase
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -301,6 +307,11 @@ in which the ``AWVALID`` of its record write is first high.
   result.
 * The abort write's access phase ends in or after the commit point cycle:
   the job completes normally with its own record.
+
+A job is running from the cycle its descriptor fetch is requested, so an
+abort that lands before the descriptor has arrived still gives an
+``ABORTED`` record at that index and a sweep. An ``ABORTED`` record carries the
+product counts of the work that ran, or 0.
 
 In every case ``ENABLE`` is then 0 and the ring's remaining descriptors are
 untouched. A doorbell write during an abort is recorded as usual.
@@ -456,8 +467,9 @@ first failing check in this order gives the status:
        whose last byte lies above 2^40 - 1
      - ``BAD_ADDRESS``
 
-Only the operands an opcode uses are checked. ``len_n`` must also be at least
-1.
+Only the operands an opcode uses are checked (``MODINV`` ignores B), and
+``len_n`` must also be at least 1. An operand of length 0 is checked only for
+address bits 63:40.
 
 Operand checks
 ~~~~~~~~~~~~~~

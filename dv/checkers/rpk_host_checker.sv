@@ -37,11 +37,13 @@ module rpk_host_checker
     input logic boot_done,
 
     // host state
-    input logic                              job_active,
-    input logic [   RingW-1:0]               job_ring,
-    input logic                              record_done,
-    input logic [NumRings-1:0][RingIdxW-1:0] cons,
-    input logic [NumRings-1:0]               secure
+    input logic                               job_active,
+    input logic [   RingW-1:0]                job_ring,
+    input logic                               record_done,
+    input logic [NumRings-1:0][ RingIdxW-1:0] cons,
+    input logic [NumRings-1:0]                secure,
+    input logic [NumRings-1:0][DescBaseW-1:0] desc_base,
+    input logic [NumRings-1:0][ CplBaseW-1:0] cpl_base
 );
 
   default clocking cb @(posedge clk);
@@ -54,6 +56,7 @@ module rpk_host_checker
   logic    [NumRings-1:0][   SizeW-1:0] size_q;
   logic    [NumRings-1:0][RingIdxW-1:0] mask;
   logic                                 fetch_accept;
+  logic                                 record_accept;
   logic                                 job_open_q;
   logic    [         1:0]               records_q;
   logic                                 nonsecure_q;
@@ -69,6 +72,7 @@ module rpk_host_checker
   assign size_write = psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage) &&
       (paddr[5:0] == 6'h10);
   assign fetch_accept = cmd_valid && cmd_ready && (cmd.op == DMA_FETCH);
+  assign record_accept = cmd_valid && cmd_ready && (cmd.op == DMA_RECORD);
   assign record_rise = record_issued && !record_issued_q;
   assign cmd_record = record_t'(cmd.record);
 
@@ -132,6 +136,22 @@ module rpk_host_checker
   assert property (cmd_valid && (cmd.op != DMA_FETCH) |-> cmd.nonsecure == nonsecure_q);
   a_fetch_security :
   assert property (cmd_valid && (cmd.op == DMA_FETCH) |-> cmd.nonsecure == !secure[job_ring]);
+  a_fetch_addr :
+  assert property (cmd_valid && (cmd.op == DMA_FETCH) |->
+      cmd.addr == {desc_base[job_ring], 6'b0} + {24'b0, cons[job_ring], 6'b0});
+  a_record_addr :
+  assert property (cmd_valid && (cmd.op == DMA_RECORD) |->
+      cmd.addr == {cpl_base[job_ring], 4'b0} + {26'b0, cons[job_ring], 4'b0});
+
+  // RECORD TO AWVALID
+  // The record's cycle count adds RecordAwDelay for the cycles from the
+  // RECORD's acceptance to its AWVALID, which holds only for an idle DMA. An
+  // abort before the commit point drops the record, so it ends the check.
+  a_record_to_idle_dma :
+  assert property (record_accept |-> dma_idle);
+  a_record_aw_delay :
+  assert property (disable iff (!rst_n || dma_abort)
+      record_accept |=> !record_issued [* RecordAwDelay - 1] ##1 record_issued);
 
   // SEQUENCER
   a_start_idle :
@@ -214,5 +234,7 @@ bind rpk_host rpk_host_checker u_host_checker (
     .job_ring     (job_ring),
     .record_done  (record_done),
     .cons         (cons),
-    .secure       (secure)
+    .secure       (secure),
+    .desc_base    (u_regs.desc_base_q),
+    .cpl_base     (u_regs.cpl_base_q)
 );

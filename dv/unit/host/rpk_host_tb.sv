@@ -267,7 +267,7 @@ module rpk_host_tb
         seq_running <= 1'b1;
         seq_count   <= seq_cycles_plan;
         seq_starts++;
-        seq_job_log.push_back(seq.job);
+        seq_job_log.push_back(seq.params);
       end else if (seq_running) begin
         if (seq.abort) begin
           seq_running   <= 1'b0;

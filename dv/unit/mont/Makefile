@@ -4,7 +4,7 @@ JOBS  ?= 2
 SEED  ?= 1
 
 TB_BIN := $(BUILD)/Vrpk_mont_pair_tb
-SOURCES := $(shell grep -v '^-' $(ROOT)/dv/unit/mont/rpk_mont_unit.f) $(shell cat $(ROOT)/rtl/mont/rpk_mont.f)
+SOURCES := $(shell grep -hv -e '^-' -e '^//' $(ROOT)/dv/unit/mont/rpk_mont_unit.f $(ROOT)/rtl/mont/rpk_mont.f)
 
 .PHONY: test build
 
