@@ -537,6 +537,9 @@ words, written as one AXI beat.
      - ``products1``
      - Products run by ``mont1`` for this job.
 
+Reserved bits are 0. A job rejected at decode or by an operand check
+carries zero product counts.
+
 In ``MODEXP_PUB``, ``mont1`` runs only the accumulator multiplies, so
 ``products1`` is the number of nonzero digits of the exponent's minimal
 signed-digit form, plus the number of set bits when the job reran in plain
@@ -575,7 +578,7 @@ Status codes
      - The slot's type or size disagrees with the opcode and ``bits``.
    * - 0x07
      - ``BAD_FLAGS``
-     - Reserved flag bits set, or a flag the opcode or slot does not allow.
+     - Reserved flag bits set. Flags an opcode does not use are ignored.
    * - 0x08
      - ``UNSUPPORTED``
      - The opcode is known but not present in this build.
@@ -644,8 +647,9 @@ Reset
 -----
 
 A reset of the block drops every job without a completion record, disables
-every ring, sets every ring register to its reset value (``PROD``, ``CONS``
-and the bases to 0, ``SIZE`` to 2, phase 1), empties every key slot and starts
+every ring, sets every ring register to its reset value (``PROD``, ``CONS``,
+the bases, ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` to 0, ``SIZE`` to 2,
+phase 1), empties every key slot and starts
 the reset sweep, which clears all four scratchpad banks in 1,024 cycles.
 Until the reset sweep ends, no descriptor is fetched (``STATUS.SWEEP`` is
 high). APB accesses work from the first cycle after reset.

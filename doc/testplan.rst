@@ -1,0 +1,261 @@
+Ruacana-PKE test plan
+=====================
+
+The top-level tests drive ``rpk_top`` the way enclave firmware would. They
+set up rings over APB, place big-endian operands in the AXI memory model,
+write descriptors, ring the doorbell, wait for the consumer index and then
+check every completion record, every output area and every AXI write. The
+tests were written from *Ruacana-PKE interface* alone, without reading the
+RTL.
+
+Expected values have two independent sources:
+
+* The transaction-level reference model (``rpk_model_pkg``) predicts the
+  status of every job and, on ``OK``, the exact output bytes. It calls
+  OpenSSL BN through DPI-C for the arithmetic.
+* The case generator (``dv/tests/gen_cases.py``) writes directed jobs with
+  their expected status, output and ``products1`` computed with Python
+  ``pow`` into ``dv/tests/cases/``. Where a job comes from a case file the
+  record and output must agree with both sources, and the model must agree
+  with the case file.
+
+Reference model
+---------------
+
+The model takes one descriptor, the security of its ring and the operand
+bytes as the memory holds them. It applies the decode checks and then the
+operand checks in the order of the specification's tables, so the first
+failing check gives the status. On ``OK`` it computes the result with BN
+(``BN_mod_mul``, ``BN_mod_exp``, ``BN_mod_inverse``) and pads it to
+``len_out`` bytes.
+
+For ``MODEXP_PUB`` the model also predicts ``products1``. It recodes the
+masked exponent into minimal signed-digit form and counts its nonzero digits.
+When some digit is negative it forms D, the product of base^(2^i) over the
+negative digits, and tests gcd(D, N). If that gcd is not 1 the job reruns in
+plain binary and the popcount of the exponent is added.
+
+Where the specification leaves a prediction open, the model makes the
+following choices. A test that disagrees with one of them points at the
+specification as much as at the design.
+
+* ``KEY_LOAD`` and ``ZEROIZE`` on a secure ring give ``UNSUPPORTED``. They
+  name a slot, but the ``SLOT_EMPTY`` check is read as applying only to
+  opcodes that read a key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with
+  ``SLOT_EXP``).
+* Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
+  table also names flags that an opcode does not allow, but no such rule is
+  given for the opcodes of this build.
+* An operand of length 0 fails the address check only through bits 63:40,
+  since it has no last byte.
+* A job rejected at decode or by an operand check ran no product, so both
+  record counts must be 0.
+* ``products0`` is checked only where it must be 0. Its value on other jobs
+  depends on the micro-program and is not in the specification.
+* The record's ``cycles`` field must be nonzero and no larger than the
+  cycles the testbench saw between the doorbell write and the consumer
+  index update.
+
+Firmware helpers
+----------------
+
+``rpk_fw.svh`` holds the helpers as methods of class ``rpk_fw``, and
+``rpk_tests.svh`` derives ``rpk_tests`` from it. They are class methods
+because Verilator inlines module tasks into their caller. Inlined, the tests
+formed one coroutine whose C++ file had not finished compiling after 15
+minutes, where the class version builds in about a minute.
+
+* Ring setup writes the bases, size, security and interrupt enable while the
+  ring is disabled, zeroes the completion area and then enables the ring.
+* ``fw_post`` writes the descriptor at the next index, reads the operands
+  back from memory for the model, fills the output area with 0xA5 and
+  records which bytes the job may write (its record and, for an expected
+  ``OK``, its output).
+* ``fw_run`` rings the doorbell, polls ``CONS`` with a cycle timeout and
+  checks each record in ring order. A timeout is a failure.
+* ``fw_check_job`` checks status, phase, index, the bus error fields, the
+  counts the model predicts, the cycle bound and the output bytes, and prints
+  one ``JOB`` line per job.
+* ``fw_check_writes`` runs at the end of every test and before any log is
+  cleared. Every strobed byte of every W beat must fall in an area some job
+  was allowed to write.
+
+Tests
+-----
+
+Every test starts by reading ``ID`` and ``CAPS`` and waiting for the reset
+sweep to end. The seeds below are those of the ``make test`` list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Test
+     - Runs in ``make test``
+     - What it checks
+   * - ``doc_example``
+     - seed 1
+     - N = 1517, M = 127, E = 1213 gives 1048, from the model alone and from
+       the design against the case file (``products1`` = 5).
+   * - ``modmul``, ``modexp_pub``, ``modinv``
+     - BITS 61, 128, 190, 300, 1000, 1500, 2048, 3072, 4000 and 4096
+       (s = 1, 2, 3, 5, 16, 24, 32, 48, 63, 64), seeds 11 to 40
+     - The case-file jobs of that size, then random jobs against the model
+       with random byte offsets and both short and full operand lengths.
+       There are 16 random jobs for s <= 5, 4 up to s = 32 and 2 above.
+       Exponents of ``MODEXP_PUB`` random jobs are up to 256 bits for s <= 5
+       and up to 64 bits above. Runs on a non-secure ring, and every request
+       must carry ``AxPROT`` 0b010 and ``AxCACHE`` 0b0010.
+   * - ``corner``
+     - seeds 41, 141
+     - The corner case file (exponent 0 and 1, base 0 and N-1, base equal to
+       and above N, 0^0, ebits masking the exponent, ebits beyond the
+       exponent's bytes, leading zero bytes, e = 5, e = 2^31 - 1 and
+       2^64 - 1 with a carry into a new top digit, the plain-binary rerun for
+       a base sharing a factor with N and for base 0, N = 3, one-word moduli,
+       even modulus, modulus shorter and longer than ``bits``, check order,
+       zero-length operands, ``MODINV`` of 0, 1, N-1 and of a shared factor).
+       Then four descriptors that must run (reserved fields set, all six
+       defined flags on ``MODEXP_PUB``, an unused operand with a bad address,
+       an operand ending at byte 2^40 - 1), and 34 decode rejects on a
+       secure and on a non-secure ring. The rejects must read exactly their
+       descriptors and write exactly their records.
+   * - ``dma``
+     - seeds 42, 142
+     - Byte offsets 0 to 15 for every operand and the output. Operand lengths
+       1 to 512 bytes against a 4,096-bit modulus, output lengths at both ends
+       of their range, operands and outputs across 4 KiB boundaries, random
+       latency with 40 % backpressure, then AW that waits for W. SLVERR and
+       DECERR on the descriptor fetch, an operand load and the result store
+       (``BUS_ERROR`` with ``bus_write`` and ``bus_resp``, ``DONE`` only).
+       SLVERR on the record write (``ERROR`` interrupt, ``irq`` high, ring
+       halted and disabled, ``CONS`` advanced, next descriptor not fetched,
+       W1C and re-enable resume the ring).
+   * - ``abort``
+     - seeds 43, 143
+     - Abort of an idle ring (no record, no AXI traffic, ``ENABLE`` clear).
+       Abort during the operand load of a 4,096-bit ``MODMUL`` with 400-cycle
+       read latency once as many reads are in flight as a run without abort
+       reached (at most eight). Abort during the store of a 4,096-bit result
+       with 50 % backpressure and AW waiting for W. Abort swept from 8 cycles
+       before to 4 cycles after the record's AW of a reference run. Each case
+       needs exactly one record at the job's index, ``ABORTED`` before the
+       commit point and ``OK`` after it, ``ENABLE`` clear, nothing at the next
+       index, the next descriptor never fetched and no AXI transaction left
+       open. A doorbell written while the aborted job drains must be recorded,
+       and the remaining descriptors must run once the ring is re-enabled.
+   * - ``rings``
+     - seeds 44, 144
+     - Register reset values, unmapped offsets, writes to read-only
+       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``). Wrap
+       and phase over four passes of a four-entry ring. Doorbells at or above
+       the entry count. Locked fields while enabled. ``SIZE`` clearing the
+       indices and phase. Non-secure access to a secure ring, non-secure
+       writes of ``SECURE``, and ``IRQ_SUMMARY`` seen from both sides.
+       ``IRQ_ENABLE`` masking ``irq``. Four rings busy at once, served in
+       the order 0, 1, 2, 3, 0, 1, 2, 3 with their own ``AxPROT``. A
+       1,024-entry ring with both bases above 4 GiB, run through its wrap
+       with 1,400 decode rejects, and the base bits that read as zero. A
+       secure ring disabled during its job: the job completes with secure
+       requests at its original completion address, locked writes fail
+       while ``ACTIVE``, and the next descriptor is not fetched.
+   * - ``reset``
+     - seed 45
+     - Reset with operand reads in flight and again with a store burst half
+       sent, the memory port reset too, then reset of an idle block. While
+       ``rst_n`` is low no AXI valid may be high. In the first cycle after
+       reset no AXI valid is high, ``km_req``, ``km_ready``, ``trng_ready``
+       and ``pready`` are low, and an APB read of ``ID`` works. Registers read their reset values, ``STATUS.SWEEP`` is
+       set, no descriptor is fetched before the sweep ends, and a job then
+       runs normally.
+   * - ``naf_density_part``
+     - seeds 46 to 49, 125 jobs each
+     - ``MODEXP_PUB`` with random 2,048-bit exponents (top bit set) against
+       the one-word prime 2^64 - 59 and random nonzero bases. Every result is
+       checked, every ``products1`` must equal the model's signed-digit
+       weight, and the mean ``products1``/m (m = 2048) must be at most 0.36.
+   * - ``naf_density``
+     - not in the list
+     - The same over 500 exponents in one run. It takes about 25 million
+       cycles and raises the watchdog for itself.
+
+The four ``naf_density_part`` runs cover 500 exponents between them and run
+in parallel, which keeps ``make test`` within its time. Each must meet 0.36
+on its own, so the mean over all 500 meets it as well.
+
+Signed-digit density
+--------------------
+
+The requirement is a mean of at most 0.36m accumulator products over 500
+random 2,048-bit exponents. These figures were measured by the
+``naf_density_part`` runs of ``make test`` and by one ``naf_density`` run
+with the same testbench. In every run each ``products1`` equalled the model's
+signed-digit weight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Jobs
+     - Mean ``products1``/m
+   * - ``naf_density_part``, seed 46
+     - 125
+     - 0.3334
+   * - ``naf_density_part``, seed 47
+     - 125
+     - 0.3334
+   * - ``naf_density_part``, seed 48
+     - 125
+     - 0.3332
+   * - ``naf_density_part``, seed 49
+     - 125
+     - 0.3335
+   * - ``naf_density``, seed 46
+     - 500
+     - 0.3332
+
+Cover points
+------------
+
+The tests reach these points by construction. The logs show them through
+the ``JOB`` lines (opcode, size and status of every job) and the ``NOTE``
+lines. Only the eight reads in flight are checked at run time, and a
+``COVER MISS`` line is printed when the DMA does not reach them. There is no
+covergroup yet.
+
+* Every opcode of this build with ``OK`` at s = 1, 2, 3, 5, 16, 24, 32, 48,
+  63 and 64.
+* Every status code the build can return, including each decode reject from
+  a secure and a non-secure ring.
+* ``MODEXP_PUB`` with no negative digit, with negative digits, with the
+  plain-binary rerun, and with a final carry into a new top digit.
+* Operand and output byte offsets 0 to 15, lengths 1 to 512 bytes, and
+  4 KiB crossings.
+* ``BUS_ERROR`` from each of fetch, load and store, with SLVERR and DECERR,
+  and a failed record write.
+* Abort of an idle ring, during the load with eight reads in flight, during
+  the store, and on each cycle around the commit point.
+* Ring wrap with both phases at 4 and at 1,024 entries, all four rings with
+  work, a ring disabled during its job.
+* Reset with reads in flight, with a write burst open, and when idle.
+
+Known issues and gaps
+---------------------
+
+* The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
+  ``ZEROIZE``) is not in this build, so only its decode rejects are tested.
+  The TRNG, key-manager and Q-Channel ports are not exercised, apart from
+  their idle outputs after reset.
+* A W1C write that meets a new event on the same ``IRQ_STATUS`` bit in one
+  cycle is not tested, because the testbench cannot place the write on that
+  cycle with certainty.
+* Reset of the block alone in mid-traffic is not tested. This build never
+  grants quiescence, so the interface allows it only together with the
+  memory port.
+* The product counts are checked only where the specification fixes them.
+  Cycle counts are checked against the window the testbench saw, not
+  against a predicted value.
+* The abort sweep lets the outcome go either way within one cycle of the
+  commit point, because the testbench sees the end of the ``ABORT`` access
+  phase only to within one cycle.
