@@ -38,6 +38,17 @@ cycle we capture the ring, the index (``CONS``), the phase, the security and
 the record address, set ``ACTIVE`` and load the FETCH command. Nothing else in
 the job reads the ring registers again.
 
+The descriptor and record addresses of every ring's consumer entry are kept
+in flops in ``rpk_host_regs`` and refreshed every cycle, so the pick only
+selects them and no address adder sits behind the APB decode. They are
+formed from the index the ring will have in the next cycle, which covers a
+job picked right after its ring's record. That look-ahead follows the
+record's response (``record_response``) and not ``record_done``, whose abort
+override would put the APB decode back in front of the adders. The bases and
+``SIZE`` can change only while the ring is disabled, and enabling it takes a
+later APB transfer, so a pick never sees an old sum. The host checker
+compares both command addresses with the ring registers on every job.
+
 .. list-table::
    :header-rows: 1
 
@@ -173,6 +184,13 @@ Assertions
   start and held until ``job.done``, ``sweep.req`` only while not busy,
 * one job in flight, exactly one record issued per fetched descriptor, the
   record index equal to ``CONS``,
+* the FETCH address equal to ``DESC_BASE + 64*CONS`` and the RECORD address
+  equal to ``CPL_BASE + 16*CONS`` of the job's ring,
+* every RECORD accepted by an idle DMA, and its ``record_issued`` rising
+  exactly ``RecordAwDelay`` cycles after the acceptance unless an abort
+  drops it first,
+* ``record_done`` with every response to a RECORD, so the abort override in
+  the scheduler never applies to a record,
 * ``CONS`` changes only by one step per record of its ring, or to 0 on a
   ``SIZE`` write.
 
@@ -191,5 +209,7 @@ initial state, and ``make -C dv/unit/host lint`` runs Verilator ``-Wall`` and
 slang on the unit.
 
 The bench's DMA model raises a RECORD's ``AWVALID`` exactly
-``RecordAwDelay`` cycles after an idle acceptance, so the record's cycle
-count against the real DMA is checked only by the top-level tests.
+``RecordAwDelay`` cycles after an idle acceptance. Against the real
+``rpk_dma``, the delay is checked by the host checker in every top-level
+test, so a change to the DMA's command pipeline that moves the record's
+``AWVALID`` fails them all until the constant follows it.

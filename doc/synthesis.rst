@@ -31,10 +31,50 @@ Flow
 * OpenSTA reads the netlist and ``syn/rpk.sdc``, checks the constraints
   (``check_setup``) and reports setup slack per path group, the worst paths
   and the total negative slack.
+* OpenSTA also reports the worst path between two flops of the Montgomery
+  multipliers and the worst path that starts at the carry register ``k_q``
+  of the FIOS recurrence.
 * ``syn/report.py`` prints the cell count, the area, the macro and flop
-  counts, the worst slack of every path group and the ten worst paths. It
-  fails when a report is missing or cannot be parsed, and when any group
-  has negative setup slack.
+  counts, the worst slack of every path group, the ten worst paths and the
+  two Montgomery paths. It fails when a report is missing or cannot be
+  parsed, when any group has negative setup slack, and when the carry
+  recurrence does not fit in one cycle.
+
+Stage contents
+--------------
+
+Before synthesis, ``syn/stages.py`` checks how the multipliers are staged.
+Yosys elaborates the top level, runs ``proc``, ``flatten`` and ``opt`` and
+writes the generic netlist as JSON, where every multiply is still one
+``$mul`` cell. The script walks the combinational paths between flops,
+memory ports and module ports, and prints one ``RESULT`` line per check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - ``stage_mul_found``
+     - the netlist holds no ``$mul`` cell
+   * - ``stage_mul_16x16``
+     - an operand of a ``$mul`` is wider than 16 bits, not counting the
+       constant zeros the frontend adds
+   * - ``stage_one_mul``
+     - a combinational path leads from one ``$mul`` to another
+   * - ``stage_mul_alone``
+     - an adder, subtractor or ``$macc`` shares a stage with a ``$mul``
+   * - ``stage_mul_registered_inputs``
+     - a ``$mul`` shares its stage with a module input, where the rest of
+       the stage cannot be seen
+
+A stage may hold one 16x16 multiply or about two 32-bit adds at the slow
+corner, so a multiply must stand alone in its stage. The check covers the
+sixteen pieces of each ``rpk_mont_mul64``, the ten pieces of each
+``rpk_mont_mul_lo`` and the Newton multiplier of ``rpk_addinv``. It runs on
+the top level and not on ``rpk_mont`` alone, because the quotient multiplier
+takes n0' from a port of ``rpk_mont`` and its register is in
+``rpk_mont_pair``. Timing of the carry recurrence is left to OpenSTA,
+because it is an adder chain and not a count of cells.
 
 .. list-table::
    :header-rows: 1
@@ -57,6 +97,12 @@ Flow
      - total negative slack
    * - ``sta_check.rpt``
      - unconstrained endpoints and other constraint problems
+   * - ``sta_mont.rpt``
+     - worst path between two flops of ``rpk_mont``
+   * - ``sta_mont_carry.rpt``
+     - worst path from the carry register ``k_q``
+   * - ``stages.json``, ``stages.txt``
+     - generic netlist for the stage check and its result
 
 Constraints
 -----------
@@ -82,9 +128,47 @@ of 750 ps maximum and -50 ps minimum and a 4 fF load.
      - Scan test mode is not timed here. ``test_en`` only changes with the
        functional clock stopped.
 
+The false path from ``qreqn`` leaves the data pin of the first ``rpk_sync``
+flop without a constraint, so ``check_setup`` reports exactly that one
+unconstrained endpoint.
+
 Paths are grouped as ``in2out`` (input to output), ``in2reg`` (input to
 flop or macro), ``reg2out`` (flop or macro to output) and ``clk`` (flop or
 macro to flop or macro).
+
+Results
+-------
+
+These figures were measured by ``make synth`` on the full engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - cells
+     - 198,332
+   * - area, macros included
+     - 40,718.5 um^2
+   * - flops
+     - 17,287
+   * - worst setup slack, ``clk``
+     - 757.8 ps
+   * - worst setup slack, ``in2reg``
+     - 338.7 ps
+   * - worst setup slack, ``in2out``
+     - 322.9 ps
+   * - worst setup slack, ``reg2out``
+     - 957.1 ps
+   * - carry recurrence (``k_q`` to ``k_q``)
+     - 757.8 ps
+
+The APB inputs arrive 750 ps into the cycle, which leaves about 1,700 ps
+for the register decode and whatever follows it. The ring address adders
+therefore run one cycle ahead on registered values and stay out of that
+cone (Host interface and scheduler, Job lifecycle). The tightest input paths
+are the abort, which must reach the DMA in its own access phase, and
+``pslverr``. The carry recurrence is also the worst path between flops.
 
 Limits
 ------

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import os
 import re
 import sys
 from pathlib import Path
@@ -60,6 +61,13 @@ def parse_paths(text):
     return sorted(paths)[:10]
 
 
+def parse_mont(text, name):
+    paths = parse_paths(text) if text.strip() else []
+    if not paths:
+        raise ReportError(f"{name} has no path")
+    return paths[0]
+
+
 def parse_tns(text):
     match = re.search(r"tns\s+(?:max\s+)?(-?[0-9.]+)", text)
     if not match:
@@ -86,6 +94,11 @@ def main():
                 raise ReportError(f"{name} is missing")
         check = (out / "sta_check.rpt").read_text()
         memories = (out / "memories.txt").read_text().split()
+        mont = []
+        if os.environ.get("RPK_TOP", "rpk_top") == "rpk_top":
+            for title, name in (("rpk_mont, any path", "sta_mont.rpt"),
+                                ("carry recurrence", "sta_mont_carry.rpt")):
+                mont.append((title, parse_mont(read(out / name), name)))
     except ReportError as error:
         print(f"report: {error}")
         print("RESULT FAIL synth_report")
@@ -108,6 +121,11 @@ def main():
     print(f"{'slack':>8}  {'group':<8} startpoint -> endpoint")
     for slack, group, start, end in paths:
         print(f"{slack:>8.1f}  {group:<8} {start} -> {end}")
+    if mont:
+        print()
+        print("Montgomery multiplier")
+        for title, (slack, _, start, end) in mont:
+            print(f"{slack:>8.1f}  {title:<19} {start} -> {end}")
     if check.strip():
         print()
         print("check_setup reported:")
@@ -115,8 +133,13 @@ def main():
 
     worst = min(groups.values())
     print()
+    fail = worst < 0
+    if mont:
+        carry = mont[1][1][0]
+        print(f"RESULT {'PASS' if carry >= 0 else 'FAIL'} mont_carry_one_cycle")
+        fail = fail or carry < 0
     print(f"RESULT {'PASS' if worst >= 0 else 'FAIL'} synth_setup_slack")
-    return 0 if worst >= 0 else 1
+    return 1 if fail else 0
 
 
 if __name__ == "__main__":

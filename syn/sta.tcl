@@ -14,3 +14,23 @@ report_checks -path_delay max -format slack_only > $out/sta_groups.rpt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack \
   -fields {fanout} -digits 1 > $out/sta_paths.rpt
 report_tns -max > $out/sta_tns.rpt
+
+# MONTGOMERY STAGES
+# The FIOS carry recurrence is the loop through k_q, one 67-bit add per
+# cycle. A top without rpk_mont writes neither report.
+set mont_regs {}
+set carry_regs {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[string match {*u_mont.*} $name]} {
+    lappend mont_regs $cell
+    if {[string match {*u_mont.k_q*} $name]} {
+      lappend carry_regs $cell
+    }
+  }
+}
+if {[llength $carry_regs] > 0} {
+  report_checks -path_delay max -from $mont_regs -to $mont_regs -digits 1 > $out/sta_mont.rpt
+  report_checks -path_delay max -from $carry_regs -to $mont_regs -digits 1 \
+    > $out/sta_mont_carry.rpt
+}

@@ -15,7 +15,7 @@ for tool in yosys sta python3; do
 done
 
 mkdir -p "$out/lib"
-rm -f "$out"/netlist.v "$out"/stat.txt "$out"/memories.txt "$out"/sta_*.rpt
+rm -f "$out"/netlist.v "$out"/stat.txt "$out"/memories.txt "$out"/sta_*.rpt "$out"/stages.*
 
 # SLOW CORNER LIBRARIES
 # abc and stat want plain liberty files, so the gzipped ones are unpacked.
@@ -39,6 +39,20 @@ export RPK_CELL_LIBS=$cell_libs
 export RPK_MACRO_LIBS=$macro_libs
 export RPK_SDC=${RPK_SDC:-$syn_dir/rpk.sdc}
 
+# STAGE CONTENTS
+# The multiplier stages are checked on the generic netlist, before abc
+# merges the pieces into gates.
+stages=0
+if yosys -q -l "$out/stages.log" -p "read_slang -f $filelist --top $RPK_TOP;
+    hierarchy -check -top $RPK_TOP; proc; flatten; opt; write_json $out/stages.json" \
+    > "$out/stages.out" 2>&1; then
+  python3 "$syn_dir/stages.py" "$out/stages.json" "$RPK_TOP" | tee "$out/stages.txt" || stages=1
+else
+  grep -i "error" "$out/stages.log" | head -20
+  echo "RESULT FAIL stage_read"
+  stages=1
+fi
+
 # SYNTHESIS
 if ! yosys -q -l "$out/synth.log" -c "$syn_dir/synth.tcl" > "$out/yosys.out" 2>&1; then
   grep -i "error" "$out/synth.log" | head -20
@@ -53,4 +67,6 @@ if ! sta -no_splash -exit "$syn_dir/sta.tcl" > "$out/sta.log" 2>&1; then
   exit 1
 fi
 
-python3 "$syn_dir/report.py" "$out"
+report=0
+python3 "$syn_dir/report.py" "$out" || report=1
+exit $((stages | report))

@@ -40,6 +40,7 @@ module rpk_host_checker
     input logic                               job_active,
     input logic [   RingW-1:0]                job_ring,
     input logic                               record_done,
+    input logic                               record_response,
     input logic [NumRings-1:0][ RingIdxW-1:0] cons,
     input logic [NumRings-1:0]                secure,
     input logic [NumRings-1:0][DescBaseW-1:0] desc_base,
@@ -182,6 +183,8 @@ module rpk_host_checker
   assert property (record_rise |-> job_open_q && (records_q == '0));
   a_record_written :
   assert property (record_done |-> (records_q == 2'd1));
+  a_record_response_done :
+  assert property (record_response |-> record_done);
   a_record_index :
   assert property (cmd_valid && (cmd.op == DMA_RECORD) |-> cmd_record.index == cons[job_ring]);
 
@@ -206,35 +209,36 @@ module rpk_host_checker
 endmodule
 
 bind rpk_host rpk_host_checker u_host_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .paddr        (paddr),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .size_wdata   (pwdata[rpk_host_pkg::SizeW-1:0]),
-    .pready       (pready),
-    .prdata       (prdata),
-    .pslverr      (pslverr),
-    .cmd          (dma.cmd),
-    .cmd_valid    (dma.cmd_valid),
-    .cmd_ready    (dma.cmd_ready),
-    .dma_abort    (dma.abort),
-    .dma_done     (dma.done),
-    .dma_idle     (dma.idle),
-    .record_issued(dma.record_issued),
-    .job_start    (job.start),
-    .job_abort    (job.abort),
-    .job_idle     (job.idle),
-    .job_done     (job.done),
-    .sweep_req    (sweep.req),
-    .sweep_busy   (sweep.busy),
-    .boot_done    (sweep.boot_done),
-    .job_active   (job_active),
-    .job_ring     (job_ring),
-    .record_done  (record_done),
-    .cons         (cons),
-    .secure       (secure),
-    .desc_base    (u_regs.desc_base_q),
-    .cpl_base     (u_regs.cpl_base_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .paddr          (paddr),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .size_wdata     (pwdata[rpk_host_pkg::SizeW-1:0]),
+    .pready         (pready),
+    .prdata         (prdata),
+    .pslverr        (pslverr),
+    .cmd            (dma.cmd),
+    .cmd_valid      (dma.cmd_valid),
+    .cmd_ready      (dma.cmd_ready),
+    .dma_abort      (dma.abort),
+    .dma_done       (dma.done),
+    .dma_idle       (dma.idle),
+    .record_issued  (dma.record_issued),
+    .job_start      (job.start),
+    .job_abort      (job.abort),
+    .job_idle       (job.idle),
+    .job_done       (job.done),
+    .sweep_req      (sweep.req),
+    .sweep_busy     (sweep.busy),
+    .boot_done      (sweep.boot_done),
+    .job_active     (job_active),
+    .job_ring       (job_ring),
+    .record_done    (record_done),
+    .record_response(record_response),
+    .cons           (cons),
+    .secure         (secure),
+    .desc_base      (u_regs.desc_base_q),
+    .cpl_base       (u_regs.cpl_base_q)
 );

@@ -28,30 +28,31 @@ module rpk_host
 );
 
   // RING STATE
-  logic     [NumRings-1:0]                ring_ready;
-  logic     [NumRings-1:0][DescBaseW-1:0] desc_base;
-  logic     [NumRings-1:0][ CplBaseW-1:0] cpl_base;
-  logic     [NumRings-1:0][ RingIdxW-1:0] cons;
-  logic     [NumRings-1:0]                phase;
-  logic     [NumRings-1:0]                secure;
-  logic     [NumRings-1:0]                abort_write;
+  logic     [NumRings-1:0]               ring_ready;
+  logic     [NumRings-1:0][   AxiAw-1:0] desc_addr;
+  logic     [NumRings-1:0][   AxiAw-1:0] record_addr;
+  logic     [NumRings-1:0][RingIdxW-1:0] cons;
+  logic     [NumRings-1:0]               phase;
+  logic     [NumRings-1:0]               secure;
+  logic     [NumRings-1:0]               abort_write;
 
   // JOB STATE
-  logic                                   job_active;
-  logic     [   RingW-1:0]                job_ring;
-  logic                                   record_done;
-  logic                                   record_error;
+  logic                                  job_active;
+  logic     [   RingW-1:0]               job_ring;
+  logic                                  record_done;
+  logic                                  record_response;
+  logic                                  record_error;
 
   // DECODE
-  logic                                   decode_start;
-  desc_t                                  decode_desc;
-  logic                                   decode_nonsecure;
-  logic                                   decode_valid;
-  status_e                                decode_status;
-  job_t                                   decode_job;
-  logic     [NumLoads-1:0]                load_used;
-  dma_cmd_t [NumLoads-1:0]                load_cmd;
-  dma_cmd_t                               store_cmd;
+  logic                                  decode_start;
+  desc_t                                 decode_desc;
+  logic                                  decode_nonsecure;
+  logic                                  decode_valid;
+  status_e                               decode_status;
+  job_t                                  decode_job;
+  logic     [NumLoads-1:0]               load_used;
+  dma_cmd_t [NumLoads-1:0]               load_cmd;
+  dma_cmd_t                              store_cmd;
 
   rpk_host_regs u_regs (
       .clk             (clk),
@@ -71,10 +72,11 @@ module rpk_host
       .job_active      (job_active),
       .job_ring        (job_ring),
       .record_done     (record_done),
+      .record_response (record_response),
       .record_error    (record_error),
       .ring_ready      (ring_ready),
-      .desc_base       (desc_base),
-      .cpl_base        (cpl_base),
+      .desc_addr       (desc_addr),
+      .record_addr     (record_addr),
       .cons            (cons),
       .phase           (phase),
       .secure          (secure),
@@ -86,8 +88,8 @@ module rpk_host
       .clk             (clk),
       .rst_n           (rst_n),
       .ring_ready      (ring_ready),
-      .desc_base       (desc_base),
-      .cpl_base        (cpl_base),
+      .desc_addr       (desc_addr),
+      .record_addr     (record_addr),
       .cons            (cons),
       .phase           (phase),
       .secure          (secure),
@@ -95,6 +97,7 @@ module rpk_host
       .job_active      (job_active),
       .job_ring        (job_ring),
       .record_done     (record_done),
+      .record_response (record_response),
       .record_error    (record_error),
       .decode_start    (decode_start),
       .decode_desc     (decode_desc),

@@ -26,16 +26,17 @@ module rpk_host_regs
 
     // record completion
     input logic record_done,
+    input logic record_response,
     input logic record_error,
 
     // ring state for the scheduler
-    output logic [NumRings-1:0]                ring_ready,
-    output logic [NumRings-1:0][DescBaseW-1:0] desc_base,
-    output logic [NumRings-1:0][ CplBaseW-1:0] cpl_base,
-    output logic [NumRings-1:0][ RingIdxW-1:0] cons,
-    output logic [NumRings-1:0]                phase,
-    output logic [NumRings-1:0]                secure,
-    output logic [NumRings-1:0]                abort_write,
+    output logic [NumRings-1:0]               ring_ready,
+    output logic [NumRings-1:0][   AxiAw-1:0] desc_addr,    // at the consumer index
+    output logic [NumRings-1:0][   AxiAw-1:0] record_addr,  // at the consumer index
+    output logic [NumRings-1:0][RingIdxW-1:0] cons,
+    output logic [NumRings-1:0]               phase,
+    output logic [NumRings-1:0]               secure,
+    output logic [NumRings-1:0]               abort_write,
 
     output logic irq
 );
@@ -56,11 +57,13 @@ module rpk_host_regs
 
   logic [NumRings-1:0] active;
   logic [NumRings-1:0][RingIdxW-1:0] index_mask;
+  logic [NumRings-1:0][RingIdxW-1:0] cons_step;
 
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
       active[r]     = job_active && (job_ring == RingW'(r));
       index_mask[r] = RingIdxW'((11'd1 << size_q[r]) - 11'd1);
+      cons_step[r]  = (cons_q[r] + RingIdxW'(1)) & index_mask[r];
     end
   end
 
@@ -185,7 +188,7 @@ module rpk_host_regs
           phase_q[r] <= 1'b1;
           prod_q[r]  <= '0;
         end else if (record_event[r]) begin
-          cons_q[r] <= (cons_q[r] + RingIdxW'(1)) & index_mask[r];
+          cons_q[r] <= cons_step[r];
           if (cons_q[r] == index_mask[r]) phase_q[r] <= !phase_q[r];
         end
 
@@ -283,6 +286,28 @@ module rpk_host_regs
   assign pslverr = error;
   assign prdata  = (access && !pwrite && !error) ? read_value : '0;
 
+  // ENTRY ADDRESSES
+  // Each ring's descriptor and record address sit in flops to keep the adders
+  // off the APB paths into the job context. They step on the record's
+  // response and not on record_done, whose abort override would bring the APB
+  // decode back, which is safe because a record is committed before it.
+  logic [NumRings-1:0][RingIdxW-1:0] cons_next;
+  logic [NumRings-1:0][   AxiAw-1:0] desc_addr_q;
+  logic [NumRings-1:0][   AxiAw-1:0] record_addr_q;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      cons_next[r] = (record_response && active[r]) ? cons_step[r] : cons_q[r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NumRings; r++) begin
+      desc_addr_q[r]   <= {desc_base_q[r], 6'b0} + {24'b0, cons_next[r], 6'b0};
+      record_addr_q[r] <= {cpl_base_q[r], 4'b0} + {26'b0, cons_next[r], 4'b0};
+    end
+  end
+
   // SCHEDULER VIEW
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
@@ -290,10 +315,10 @@ module rpk_host_regs
     end
   end
 
-  assign desc_base = desc_base_q;
-  assign cpl_base  = cpl_base_q;
-  assign cons      = cons_q;
-  assign phase     = phase_q;
-  assign secure    = secure_q;
+  assign desc_addr   = desc_addr_q;
+  assign record_addr = record_addr_q;
+  assign cons        = cons_q;
+  assign phase       = phase_q;
+  assign secure      = secure_q;
 
 endmodule

@@ -7,18 +7,19 @@ module rpk_host_sched
     input logic rst_n,
 
     // ring state
-    input logic [NumRings-1:0]                ring_ready,
-    input logic [NumRings-1:0][DescBaseW-1:0] desc_base,
-    input logic [NumRings-1:0][ CplBaseW-1:0] cpl_base,
-    input logic [NumRings-1:0][ RingIdxW-1:0] cons,
-    input logic [NumRings-1:0]                phase,
-    input logic [NumRings-1:0]                secure,
-    input logic [NumRings-1:0]                abort_write,
+    input logic [NumRings-1:0]               ring_ready,
+    input logic [NumRings-1:0][   AxiAw-1:0] desc_addr,
+    input logic [NumRings-1:0][   AxiAw-1:0] record_addr,
+    input logic [NumRings-1:0][RingIdxW-1:0] cons,
+    input logic [NumRings-1:0]               phase,
+    input logic [NumRings-1:0]               secure,
+    input logic [NumRings-1:0]               abort_write,
 
     // job state for the registers
     output logic             job_active,
     output logic [RingW-1:0] job_ring,
     output logic             record_done,
+    output logic             record_response,  // record done, before the abort override
     output logic             record_error,
 
     // decode
@@ -67,13 +68,8 @@ module rpk_host_sched
   logic [RingIdxW-1:0] index_q;
   logic                phase_q;
   logic                nonsecure_q;
-  logic [   AxiAw-1:0] desc_addr;
-  logic [   AxiAw-1:0] record_addr;
   logic [   AxiAw-1:0] record_addr_q;
   logic                active_q;
-
-  assign desc_addr   = {desc_base[pick_ring], 6'b0} + {24'b0, cons[pick_ring], 6'b0};
-  assign record_addr = {cpl_base[pick_ring], 4'b0} + {26'b0, cons[pick_ring], 4'b0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +88,7 @@ module rpk_host_sched
   end
 
   always_ff @(posedge clk) begin
-    if (start_job) record_addr_q <= record_addr;
+    if (start_job) record_addr_q <= record_addr[pick_ring];
   end
 
   // COMMIT POINT AND ABORT
@@ -265,7 +261,7 @@ module rpk_host_sched
           cmd_load           = 1'b1;
           cmd_next.op        = DMA_FETCH;
           cmd_next.nonsecure = !secure[pick_ring];
-          cmd_next.addr      = desc_addr;
+          cmd_next.addr      = desc_addr[pick_ring];
           cmd_next.len       = 16'd64;
           state_d            = S_FETCH;
         end
@@ -397,6 +393,7 @@ module rpk_host_sched
   end
 
   assign record_error = dma.err;
+  assign record_response = (state_q == S_RECORD) && dma.done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
