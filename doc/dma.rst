@@ -171,10 +171,11 @@ pending and no AXI transaction is open.
 Reset
 -----
 
-Every control flop has a synchronous reset. AWVALID, ARVALID and WVALID are
-also masked with ``rst_n``, so they are low for the whole reset, including its
-first cycle. A reset drops every open command without a done
-pulse, so the interconnect port must be reset with the block.
+Every control flop has a synchronous reset. AWVALID, ARVALID, WVALID, RREADY
+and BREADY are also masked with ``rst_n``, so they are low for the whole
+reset, including its first cycle, and no beat is taken while the DMA is in
+reset. A reset drops every open command without a done pulse, so the
+interconnect port must be reset with the block.
 
 Limits
 ------
@@ -229,13 +230,22 @@ crossings, the eight-transaction limits and WLAST against each accepted AW.
        accepted, then a clean STORE and RECORD
    * - reset
      - reset during a LOAD and during a half-sent STORE, with the memory reset
-       too, each followed by a command in the first cycle after reset
+       too, each followed by a command in the first cycle after reset. In
+       every reset cycle of the run, ARVALID, AWVALID, WVALID, RREADY and
+       BREADY must be low
    * - throughput
      - the beat-rate check above
    * - random
      - 300 random commands with random timing and AxPROT, drained after each
    * - mixed_queue
      - 200 random commands queued back to back
+   * - abort_sweep
+     - a FETCH and two LOADs, then a STORE and a RECORD, each group aborted
+       0 to 119 cycles after its last command was accepted, with random
+       memory timing. Every abort must end with all done pulses and nothing
+       open, and a clean LOAD, STORE and RECORD after it must be exact. At
+       least half of the aborts must meet open work, and some W beats must
+       go out with zero strobes
 
 ``dv/unit/dma/run.sh`` builds the testbench and runs seeds 1, 2 and 3. Every
 test prints one ``RESULT`` line, and the run passes only on

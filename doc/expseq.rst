@@ -170,18 +170,27 @@ failed operand check has no products.
 Abort
 -----
 
-``job.abort`` stops the engine in any state. We drop the pending step and
-command, pulse ``pair.abort`` and ``addinv.abort`` and flush the mover and
-the recoder. Words of reads already granted are dropped as they return. When
-the mover is empty, the pair is idle and the add/inv unit is not busy, we
-pulse ``pair.clear``, issue ``AI_CLEAR`` and wait for both to finish before
-``job.done`` with ``ST_ABORTED``.
+``job.abort`` stops the engine in any state. In the next cycle we pulse
+``pair.abort`` and ``addinv.abort`` and flush the mover and the recoder. A
+pending step or add/inv command stays valid through that cycle and is
+withdrawn after it, because each unit sees only its own abort pulse and its
+handshake allows a withdrawal only together with that pulse. Words of reads
+already granted are dropped as they return. When the mover is empty, the
+pair is idle and the add/inv unit is not busy, we pulse ``pair.clear``,
+issue ``AI_CLEAR`` and wait for both to finish before ``job.done`` with
+``ST_ABORTED``.
 
 The engine waits three cycles after the abort pulses and after the clear
 before it trusts ``pair.idle`` and ``addinv.busy``, because a unit may
 report its new state one or two cycles after the pulse. A unit that takes
 longer than that to drop ``idle`` after ``pair.clear`` breaks this
 sequence.
+
+A product that ends just as the abort arrives still gives a
+``product_done`` pulse in the cycle of ``pair.abort``. The counts of issued products that
+``PAIR_WAIT`` and ``DONE`` wait on are therefore held at zero outside a
+running routine, so such a pulse cannot leave a count behind for the next
+job. The pulse is still counted in the record of the aborted job.
 
 Verification
 ------------
@@ -200,9 +209,12 @@ Expected values come from ``gen_expseq_cases.py`` (Python ``pow``), which
 writes the case files ``expseq_*.txt``. Every case checks the status, the
 result or an untouched WorkOut, and the product counts where the table above
 gives them. After an abort the model buffers must all read zero. The bound
-checker ``rpk_expseq_checker`` holds the port assertions: requests held
-until granted unless the job is aborted, no scratchpad write into the vault,
-one job at a time, clear only while idle, and ``trng_ready`` low.
+checker ``rpk_expseq_checker`` holds the port assertions: a step or an
+add/inv command held until accepted unless the abort pulse of its unit is
+high, other requests held until granted unless the job is aborted, no
+scratchpad write into the vault,
+one job at a time, no issued product still counted while the sequencer is
+idle, clear only while idle, and ``trng_ready`` low.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full) and the fixed read latency of the source.
 
@@ -223,19 +235,39 @@ Case file               Cases  Contents
                                starts in the first cycle out of reset
 ======================  =====  ===============================================
 
+The abort sweep (``+abort_sweep=<case>``) takes one case from a file and
+aborts it in every cycle of its clean run, each abort followed by the same
+case run cleanly. It runs at 0 percent hold-off, where the run length is
+repeatable, on ``pub_s1_e65537``, ``pub_s1_rerun_e7`` (the binary rerun),
+``modmul_s2_random`` and ``modinv_s2_random``. An abort that leaves state
+behind shows up as a wrong result, a wrong count or a watchdog on the clean
+run.
+
 ``make -C dv/unit/expseq test`` runs every file against the models with
-0, 20 and 60 percent of requests held off by the models, and
-``make -C dv/unit/expseq real`` runs them against ``rtl/mont`` and
-``rtl/addinv`` in place of the two unit models. The buffer check after an
-abort and the model contract checks need the models, so they are skipped in
-the ``real`` run. Both targets start from a random initial state.
+0, 20 and 60 percent of requests held off by the models, then the four
+abort sweeps, and ``make -C dv/unit/expseq real`` runs the same files and
+sweeps against ``rtl/mont`` and ``rtl/addinv`` in place of the two unit
+models. The buffer check after an abort and the model contract checks need
+the models, so they are skipped in the ``real`` run. Both targets start
+from a random initial state.
 
 =========================  ============================  ===================
 Target                     Units                         Result
 =========================  ============================  ===================
 ``test``                   behavioural models            199 of 199 pass at
-                                                         each rate
-``real``                   ``rtl/mont``, ``rtl/addinv``  199 of 199 pass
+                                                         each rate, and
+                                                         every job of the
+                                                         four abort sweeps
+                                                         passes (1,197,
+                                                         1,357, 833 and 631
+                                                         jobs)
+``real``                   ``rtl/mont``, ``rtl/addinv``  199 of 199 pass,
+                                                         and every job of
+                                                         the four abort
+                                                         sweeps passes
+                                                         (3,473, 5,019,
+                                                         3,177 and 4,211
+                                                         jobs)
 =========================  ============================  ===================
 
 Known limits
@@ -254,3 +286,5 @@ Known limits
 - Flushing the mover on abort only shortens the abort. A flush that did
   nothing would let the transfer finish before the clear, and no test
   measures the abort time.
+- The abort sweeps cover s = 1 and 2 only. Larger s is aborted only at
+  the fixed cycles of ``expseq_abort``.

@@ -19,12 +19,14 @@ module rpk_expseq_checker
     input logic [ WordW-1:0] spad_wdata,
 
     // pair steps
-    input pair_step_t step,
-    input logic       step_valid,
-    input logic       step_ready,
-    input logic       pair_abort,
-    input logic       pair_clear,
-    input logic       pair_idle,
+    input pair_step_t       step,
+    input logic             step_valid,
+    input logic             step_ready,
+    input logic             pair_abort,
+    input logic             pair_clear,
+    input logic             pair_idle,
+    input logic       [2:0] outstanding0,
+    input logic       [2:0] outstanding1,
 
     // pair buffers
     input logic             pair_buf_req,
@@ -71,17 +73,20 @@ module rpk_expseq_checker
   assert property (job_done |-> job_open);
   a_busy_while_open :
   assert property (job_open && !job_done |-> !job_idle);
+  a_nothing_owed_while_idle :
+  assert property (job_idle |-> outstanding0 == '0 && outstanding1 == '0);
   a_no_step_while_idle :
   assert property (step_valid |-> job_open);
   a_no_command_while_idle :
   assert property (ai_valid |-> job_open);
 
   // VALID HELD UNTIL READY
-  // Only a job abort may withdraw a request.
+  // Only a job abort may withdraw a request. A step or command goes only
+  // with the abort pulse of its own unit, which the unit can see.
   a_step_held :
-  assert property (step_valid && !step_ready && !job_abort |=> step_valid && $stable(step));
+  assert property (step_valid && !step_ready && !pair_abort |=> step_valid && $stable(step));
   a_ai_held :
-  assert property (ai_valid && !ai_ready && !job_abort |=> ai_valid && $stable(ai_cmd));
+  assert property (ai_valid && !ai_ready && !ai_abort |=> ai_valid && $stable(ai_cmd));
   a_spad_held :
   assert property (spad_req && !spad_gnt && !job_abort |=> spad_req && $stable(
       spad_we
@@ -158,6 +163,8 @@ bind rpk_expseq rpk_expseq_checker u_expseq_checker (
     .pair_abort    (pair.abort),
     .pair_clear    (pair.clear),
     .pair_idle     (pair.idle),
+    .outstanding0  (outstanding0_q),
+    .outstanding1  (outstanding1_q),
     .pair_buf_req  (pair_buf.req),
     .pair_buf_gnt  (pair_buf.gnt),
     .pair_buf_we   (pair_buf.we),

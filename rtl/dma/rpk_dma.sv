@@ -287,6 +287,7 @@ module rpk_dma
   logic load_err;
   logic [1:0] load_err_resp;
   logic reads_open;
+  logic load_r_ready;
 
   assign reads_open = m_axi_arvalid || (ar_outstanding_q != '0);
 
@@ -301,7 +302,7 @@ module rpk_dma
       .r_data    (m_axi_rdata),
       .r_resp    (m_axi_rresp),
       .r_valid   (m_axi_rvalid),
-      .r_ready   (m_axi_rready),
+      .r_ready   (load_r_ready),
       .spad_req  (load_spad_req),
       .spad_addr (load_spad_addr),
       .spad_wdata(load_spad_wdata),
@@ -387,6 +388,7 @@ module rpk_dma
   logic write_done;
   logic write_err;
   logic [1:0] write_err_resp;
+  logic write_b_ready;
 
   rpk_dma_write u_write (
       .clk           (clk),
@@ -411,7 +413,7 @@ module rpk_dma
       .w_ready       (m_axi_wready),
       .b_resp        (m_axi_bresp),
       .b_valid       (m_axi_bvalid),
-      .b_ready       (m_axi_bready),
+      .b_ready       (write_b_ready),
       .quiet         (write_quiet),
       .done          (write_done),
       .err           (write_err),
@@ -427,10 +429,13 @@ module rpk_dma
 
   // VALID GATING
   // The reset is synchronous, so a valid flop still reads high in the first
-  // cycle of reset. Masking with rst_n keeps every valid low for the whole reset.
+  // cycle of reset. Masking with rst_n keeps every valid low for the whole
+  // reset, and the two ready outputs take no beat while the DMA is in reset.
   assign m_axi_arvalid = ar_valid && rst_n;
   assign m_axi_awvalid = aw_valid && rst_n;
   assign m_axi_wvalid  = w_valid && rst_n;
+  assign m_axi_rready  = load_r_ready && rst_n;
+  assign m_axi_bready  = write_b_ready && rst_n;
 
   // COMPLETION
   assign ctl.done      = load_done || write_done;

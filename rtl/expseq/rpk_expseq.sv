@@ -324,17 +324,23 @@ module rpk_expseq
       pair_abort_q <= (state_q == SEQ_RUN) && job.abort;
       pair_clear_q <= drained;
 
-      if (state_q == SEQ_RUN && job.abort) begin
-        step_valid_q   <= 1'b0;
+      // A pending step stays valid through the pair abort pulse, because the
+      // pair sees only its own abort.
+      if (state_q != SEQ_RUN) begin
+        step_valid_q <= 1'b0;
+      end else if (step_load) begin
+        step_q       <= step_next;
+        step_valid_q <= 1'b1;
+      end else if (step_fire) begin
+        step_valid_q <= 1'b0;
+      end
+
+      // A product that ends as the abort reaches the pair still pulses
+      // product_done, so the counts are held at zero outside a running routine.
+      if (state_q != SEQ_RUN || job.abort) begin
         outstanding0_q <= '0;
         outstanding1_q <= '0;
       end else begin
-        if (step_load) begin
-          step_q       <= step_next;
-          step_valid_q <= 1'b1;
-        end else if (step_fire) begin
-          step_valid_q <= 1'b0;
-        end
         outstanding0_q <= outstanding0_q + OutstandingW'(step_fire && step_q.mont0.en) -
             OutstandingW'(pair.product_done[0]);
         outstanding1_q <= outstanding1_q + OutstandingW'(step_fire && step_q.mont1.en) -
@@ -354,7 +360,8 @@ module rpk_expseq
     end else begin
       ai_abort_q <= (state_q == SEQ_RUN) && job.abort;
 
-      if (state_q == SEQ_RUN && job.abort) begin
+      // Withdrawn with the add/inv abort pulse, like a pending step.
+      if (state_q == SEQ_ABORT) begin
         ai_valid_q <= 1'b0;
       end else if (drained) begin
         ai_cmd_q   <= '{op: AI_CLEAR, words: words_q, dst: 3'd0, a: 3'd0, b: 3'd0};

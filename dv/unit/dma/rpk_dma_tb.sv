@@ -345,6 +345,13 @@ module rpk_dma_tb;
     endcase
   endfunction
 
+  // RESET
+  // No channel may start or accept a transfer while the DMA is in reset.
+  always @(posedge clk) begin
+    if (!rst_n && (arvalid || awvalid || wvalid || rready || bready))
+      fail("a valid or ready output high in reset");
+  end
+
   // COMPLETION MONITOR
   bit record_aw_seen = 0;
   longint unsigned last_w_cycle = 0;
@@ -674,6 +681,70 @@ module rpk_dma_tb;
     drain("abort_store");
   endtask
 
+  // ABORT SWEEP
+  int unsigned aborts_with_work = 0;
+
+  // Abort whatever is open and wait until the DMA is idle again.
+  task automatic abort_open(string test);
+    longint unsigned start;
+    foreach (expected[k]) expected[k].aborted = 1;
+    @(negedge clk);
+    if (!ctl.idle) aborts_with_work++;
+    ctl.abort = 1'b1;
+    start = cycle;
+    @(posedge clk);
+    while (!ctl.idle || expected.size() != 0) begin
+      @(posedge clk);
+      if (ctl.cmd_ready) fail($sformatf("%s: cmd_ready high during abort", test));
+      if (cycle - start > 100_000) begin
+        fail($sformatf("%s: abort not finished after 100,000 cycles", test));
+        $finish;
+      end
+    end
+    @(negedge clk);
+    ctl.abort = 1'b0;
+    if (!u_mem.empty()) fail($sformatf("%s: transactions open after the abort", test));
+  endtask
+
+  // A read group (FETCH and two LOADs) and a write group (STORE and RECORD)
+  // are each aborted 0 to span-1 cycles after their last command was
+  // accepted, so that the abort meets every phase of both sides. A clean
+  // LOAD, STORE and RECORD after every abort must be exact.
+  task automatic test_abort_sweep(int unsigned span);
+    int unsigned zero_before;
+    zero_before = u_mem.zero_strobe_beats;
+    aborts_with_work = 0;
+    for (int unsigned delay = 0; delay < span; delay++) begin
+      memory_timing($urandom_range(100, 30), $urandom_range(10), $urandom_range(60, 10));
+      gnt_pct = $urandom_range(100, 30);
+      u_mem.aw_waits_for_w = 1'($urandom_range(1));
+
+      fetch(FetchRegion + AxiAw'(64 * $urandom_range(4095)));
+      load(load_source($urandom_range(4095, 1)), $urandom_range(512), $urandom_range(3));
+      load(load_source($urandom_range(4095, 1)), $urandom_range(512, 1), 0);
+      repeat (delay) @(posedge clk);
+      abort_open("abort_sweep");
+
+      store(store_target($urandom_range(4095, 1)), $urandom_range(512, 1));
+      record();
+      repeat (delay) @(posedge clk);
+      abort_open("abort_sweep");
+
+      load(load_source($urandom_range(4095, 1)), $urandom_range(512, 1), $urandom_range(3));
+      store(store_target($urandom_range(4095, 1)), $urandom_range(512, 1));
+      record();
+      drain("abort_sweep");
+    end
+    // Most aborts must meet open work, and some must owe W beats.
+    $display("abort_sweep: %0d of %0d aborts met open work, %0d zero-strobe beats",
+             aborts_with_work, 2 * span, u_mem.zero_strobe_beats - zero_before);
+    if (aborts_with_work < span) fail("abort_sweep: too few aborts met open work");
+    if (u_mem.zero_strobe_beats == zero_before) fail("abort_sweep: no zero-strobe beat was sent");
+    u_mem.aw_waits_for_w = 1'b0;
+    memory_timing(70, 2, 20);
+    gnt_pct = 80;
+  endtask
+
   // The memory model sees the same reset and drops what it holds.
   task automatic pulse_reset();
     @(negedge clk);
@@ -828,6 +899,9 @@ module rpk_dma_tb;
     previous_errors = errors;
     test_mixed_queue(200);
     report("mixed_queue", previous_errors);
+    previous_errors = errors;
+    test_abort_sweep(120);
+    report("abort_sweep", previous_errors);
 
     if (errors == 0 && u_mem.errors == 0 && done_count == accept_count)
       $display("RESULT PASS dma_unit");

@@ -8,6 +8,8 @@ JOBS  ?= 2
 SEED  ?= 3
 CASES  := modmul modinv modexp_pub unsupported abort random
 STALLS ?= 0 20 60
+SWEEPS ?= modexp_pub:pub_s1_e65537 modexp_pub:pub_s1_rerun_e7 modmul:modmul_s2_random \
+          modinv:modinv_s2_random
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/expseq/rpk_expseq_pkg.sv \
@@ -50,7 +52,8 @@ $(TB_BIN): $(RTL) $(DV)
 	  || { tail -30 $(BUILD)/build.log; exit 1; }
 
 # Every case file must run to its summary line with no failure, at each
-# rate of withheld gnt and ready in the unit models.
+# rate of withheld gnt and ready in the unit models. The abort sweeps run
+# with nothing withheld, because they need a repeatable run length.
 test: $(TB_BIN)
 	@set -e; for stall in $(STALLS); do for c in $(CASES); do \
 	  log=$(BUILD)/$$c.stall$$stall.log; \
@@ -60,6 +63,14 @@ test: $(TB_BIN)
 	  grep -q -E 'passed, 0 failed' $$log || { echo "expseq_$$c stall=$$stall: no summary"; exit 1; }; \
 	  echo "expseq_$$c stall=$$stall: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
 	done; done
+	@set -e; for sweep in $(SWEEPS); do \
+	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/sweep_$$name.log; \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
+	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
+	done
 
 real: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
@@ -71,6 +82,14 @@ real: $(RTL) $(DV)
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $(BUILD)/real_$$c.log; echo "expseq_$$c FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $(BUILD)/real_$$c.log || { echo "expseq_$$c: no summary"; exit 1; }; \
 	  echo "expseq_$$c: $$(grep -E 'passed, [0-9]+ failed' $(BUILD)/real_$$c.log)"; \
+	done
+	@set -e; for sweep in $(SWEEPS); do \
+	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/real_sweep_$$name.log; \
+	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
+	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
 	done
 
 lint:

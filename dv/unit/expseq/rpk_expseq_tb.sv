@@ -77,6 +77,8 @@ module rpk_expseq_tb;
   // SCOREBOARD
   int passed = 0;
   int failed = 0;
+  int watchdog_limit = Watchdog;
+  int last_cycles = 0;
 
   function automatic logic [LenW-1:0] words_of(int nbits);
     return LenW'((nbits + 63) / 64);
@@ -165,7 +167,7 @@ module rpk_expseq_tb;
       cycles++;
       if (abort_at != 0 && cycles == abort_at) job.abort = 1'b1;
       if (reset_at != 0 && cycles == reset_at) break;
-      if (cycles > Watchdog) begin
+      if (cycles > watchdog_limit) begin
         reason = "watchdog";
         break;
       end
@@ -229,7 +231,35 @@ module rpk_expseq_tb;
       failed++;
       $display("FAIL %-28s s=%0d cycles=%0d: %s", name, s, cycles, reason);
     end
+    last_cycles = cycles;
     repeat (3) @(negedge clk);
+  endtask
+
+  // ABORT SWEEP
+  // The case is aborted in every cycle of its clean run, and each abort is
+  // followed by the same case run cleanly. Late product pulses, requests and
+  // returns around the abort then meet every phase of the routine. The sweep
+  // stops at its first failure, because a hung sequencer never goes idle.
+  task automatic abort_sweep(string name, logic [7:0] op, int bits, int ebits, big_t n, big_t a,
+                             big_t b, int expect_status, big_t expect_result, int expect_p0,
+                             int expect_p1);
+    int length;
+    int failed_before;
+
+    run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1, 0,
+             0);
+    length = last_cycles;
+    watchdog_limit = 20 * length + 1000;
+    for (int cycle = 1; cycle < length && failed == 0; cycle++) begin
+      failed_before = failed;
+      run_case($sformatf("%s_abort%0d", name, cycle), op, bits, ebits, n, a, b, int'(ST_ABORTED),
+               '0, -1, -1, cycle, 0);
+      if (failed != failed_before) break;
+      run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1,
+               0, 0);
+      if (last_cycles < length) length = last_cycles;
+    end
+    watchdog_limit = Watchdog;
   endtask
 
   // CASES
@@ -242,11 +272,14 @@ module rpk_expseq_tb;
     logic [7:0] op;
     int bits, ebits, expect_status, expect_p0, expect_p1, abort_at, reset_at;
     big_t n, a, b, expect_result;
+    string sweep_name;
+    logic  sweep;
 
-    rst_n     = 1'b0;
+    sweep      = $value$plusargs("abort_sweep=%s", sweep_name);
+    rst_n      = 1'b0;
     job.params = '0;
-    job.start = 1'b0;
-    job.abort = 1'b0;
+    job.start  = 1'b0;
+    job.abort  = 1'b0;
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases= file given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -277,6 +310,13 @@ module rpk_expseq_tb;
           reset_at
       );
       if (fields != 13) $fatal(1, "unparsed case line: %s", line);
+      if (sweep) begin
+        if (name == sweep_name) begin
+          abort_sweep(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0,
+                      expect_p1);
+        end
+        continue;
+      end
       run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1,
                abort_at, reset_at);
     end
