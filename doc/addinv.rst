@@ -175,7 +175,8 @@ Abort
 ``abort`` ends a running command in the cycle it is seen. ``busy`` is low in
 the next cycle, no ``done`` follows, and the datapath and the Newton
 pipeline are flushed, so no buffer write lands after ``busy`` falls. The
-buffers are left partly written. An ``abort`` while idle does nothing, but
+buffers are left partly written, and n0' keeps its value, even when an N0 or
+CLEAR is aborted in its last cycle. An ``abort`` while idle does nothing, but
 it holds ``cmd_ready`` low for that cycle.
 
 Reset
@@ -249,6 +250,12 @@ Directed tests in the bench cover:
 - a port request held through a whole R2, which must not be granted while
   the unit is busy,
 - aborts of INV, R2, N0 and ADD, each followed by an ADD that must be right,
+- an abort sweep of every op: ADD, SUB, CMP, N0 and CLEAR are aborted in
+  each cycle of a run at s = 1 to 3, R2 and INV at s = 2 in each of their
+  first and last 24 cycles and at a stride of 29 or 31 cycles in between.
+  After each abort the bench checks that no ``done`` follows, that the unit
+  is idle, that n0' is unchanged (it is loaded with a known value first and
+  the aborted command sees a different N), and that an ADD is right,
 - an abort while idle, which must refuse the command presented with it,
 - a reset in the middle of an INV, followed by a port write and later a
   command, each in the first cycle after a reset ends.
@@ -273,8 +280,8 @@ is below N whenever the command's own rules held when it was taken.
    * - Target
      - Result
    * - ``make -C dv/unit/addinv test``
-     - 357 commands and the directed tests pass, from a random initial
-       state
+     - the 357 case-file commands, the directed tests and the abort sweeps
+       pass (1,244 commands in all), from a random initial state
    * - ``make -C dv/unit/addinv lint``
      - Verilator ``-Wall`` and slang clean, with two waivers on shared
        files in ``lint.vlt``
@@ -282,9 +289,12 @@ is below N whenever the command's own rules held when it was taken.
 Known limits
 ------------
 
-- The unit has not been synthesized or timed. The first datapath stage
-  holds a 6-to-1 word select ahead of a 64-bit add, which is the path most
-  likely to need a register at 400 MHz.
+- The first datapath stage holds a 6-to-1 word select ahead of a 64-bit add
+  with its carry loop. ``make synth`` (slow corner, before placement, with
+  an ideal clock and no wire load) leaves no register-to-register path of the
+  design with less than 700 ps of slack at the 2,500 ps period, this stage
+  included. The unit has not been placed, so wire delay on the six buffer
+  outputs is not yet known.
 - R2 with N = 1 returns 1, as stated above.
 - No test shows that the datapath flush on ``abort`` is needed. A copy of
   the unit without it passes the unit bench, because the stale writes of an

@@ -127,13 +127,13 @@ Output pass and forwarding
 
 The output pass reads T and T-N together and writes one word per cycle into
 the destination region, word 0 first. It starts 13 cycles after the final
-close. The next step is accepted 12 cycles after the final close, while
-the output pass runs, and its first stream read of word 0 falls in the cycle
-in which word 0 is written. A stream read of a word written in the same
-cycle takes the word through a one-cycle bypass, because the register file
-returns the old word. Later words are read from the register file after
-they have been written, so a stream never reads a word before its output
-pass has written it.
+close. The next step is accepted 12 cycles after the final close, while the
+output pass runs (except in the two cases under `Cycle counts`_), and its
+first stream read of word 0 falls in the cycle in which word 0 is written. A
+stream read of a word written in the same cycle takes the word through a
+one-cycle bypass, because the register file returns the old word. Later
+words are read from the register file after they have been written, so a
+stream never reads a word before its output pass has written it.
 
 Every stream read of a step ends before its own output pass writes, so a
 destination may equal a source region of the same step (S = S * S, or the
@@ -173,13 +173,25 @@ s^2 + 22 for s >= 11 and 12s + 11 for s < 11.
      - 4,118
      - 4,136
 
-The figures are the ``PRODUCT_CYCLES`` lines of the unit testbench in
-dv/unit/mont, measured on back-to-back MSD steps with both instances. The
-in-place squaring chain gives the same counts.
+The figures are the ``PRODUCT_CYCLES`` lines of ``make -C dv/unit/mont
+test``, measured on back-to-back MSD steps with both instances. The in-place
+squaring chain gives the same counts.
 
-After a plain step, the next step is accepted only when both output passes
-have ended, because a stalled stream would otherwise let the next step
-overwrite T while it is still being read.
+In two cases the next step is accepted only once both output passes have
+ended:
+
+- after a plain step or a step that sends a result to the stream, because a
+  stalled stream would otherwise let the next step overwrite T while it is
+  still being read,
+- when the next step streams fewer words per iteration (W) than the step
+  before it.
+
+In the second case a short step would otherwise start its own output pass, or
+read T for its second iteration, while the long pass still runs. With s = 64
+followed by s = 32 on one instance the two T reads meet, and with s = 64
+followed by s = 1 on the other instance both passes write the same region in
+one cycle. A step with at least as many words as the one before it never
+waits. Both waits depend only on the sizes and destinations of the steps.
 
 Step semantics
 --------------
@@ -211,8 +223,11 @@ The rules below are the sequencer's and are asserted by the pair checker.
 - At least one instance is enabled, and two enabled instances have the same
   ``plain`` flag.
 - The two destinations differ, and at most one of them is the stream.
-- A plain product into a region has at most 64 words.
+- A plain product has a B of 1 to 32 words, and one into a region has at
+  most 64 words.
 - ``ctl.clear`` is raised only while ``ctl.idle`` is high.
+- A step request is held, unchanged, until it is accepted. It may be dropped
+  only in a cycle with ``ctl.abort`` high, in which no step is accepted.
 
 Status, abort and clear
 -----------------------
@@ -245,17 +260,10 @@ Verification
 ------------
 
 The unit testbench drives the pair from the scripts in dv/tests/cases
-(``mont_modular``, ``mont_plain``, ``mont_control`` and ``mont_random``),
-which are written by dv/tests/gen_mont_cases.py from Python integers and
-``pow`` with a fixed seed. It is built and run from the repository root:
-
-.. code-block:: sh
-
-   mkdir -p build/unit_mont
-   verilator --binary --timing -j 2 --assert --x-assign unique \
-     --x-initial unique --top-module rpk_mont_pair_tb \
-     -Mdir build/unit_mont -f dv/unit/mont/rpk_mont_unit.f
-   build/unit_mont/Vrpk_mont_pair_tb +verilator+rand+reset+2
+(``mont_modular``, ``mont_plain``, ``mont_control``, ``mont_random`` and
+``mont_hazard``), which are written by dv/tests/gen_mont_cases.py from Python
+integers and ``pow`` with a fixed seed. ``make -C dv/unit/mont test`` builds
+it with dv/unit/mont/rpk_mont_unit.f and runs it from a random initial state.
 
 The run ends with a ``PASS`` or ``FAIL`` line and a nonzero exit code on
 failure. The scripts cover s = 1, 2, 3, 5, 16, 24, 32, 48, 63 and 64,
@@ -265,6 +273,19 @@ stream (64 x 1 and 64 x 32 words), B longer than A, abort in each phase,
 reset in mid-step, and clear. The random script issues back-to-back steps
 with random regions, B sources, destinations and instance enables, at sizes
 from 1 to 17 words and as plain products of up to 39 x 32 words.
+
+The hazard script runs the step pairs that meet on shared state:
+
+- s = 64 followed at once by s = 1, 4 and 32 on the same instance,
+- s = 64 followed by s = 1 into the same region from the other instance,
+- s = 64 followed by s = 2 that reads the long result through the bypass,
+- a modular product to the stream held off for 400 cycles, followed by a
+  product on the same instance,
+- forwarding into the other instance, steps with one instance idle, and a
+  plain step right after a modular one,
+- an abort in each of the first 56 cycles after an s = 3 step is accepted,
+  which spans its iterations and its output pass, each followed by a product
+  that must be right.
 
 The mover port stalls at random. The stream stalls at random and also holds
 ``stream_ready`` low for over 100 cycles while an output pass waits, once
@@ -282,6 +303,7 @@ The checkers assert:
   rebuilt from the words the instance writes,
 - that no stream read reaches a word before its output pass has written it,
 - that the output pass and the column stage never read T in the same cycle,
+- that two output passes never write one region in the same cycle,
 - that an instance without a step holds its multiplier input registers at
   zero.
 
@@ -289,6 +311,14 @@ Known limitations
 -----------------
 
 - The low words of a plain product leave with the output pass after the
-  last iteration, not as each outer iteration finishes.
-- The stage depths follow the 16x16 multiply and 32-bit add figures of the
-  ASAP7 slow corner but have not been checked by synthesis and timing.
+  last iteration, not as each outer iteration finishes. The stream can stall
+  for any time and the slot schedule cannot, so the low words are kept in
+  T-N until the output pass. This costs ``len_b`` extra output cycles per
+  plain product, and it lets a plain product write a region that is also its
+  A or B source.
+- ``make synth`` checks that every multiply is a registered 16x16 piece
+  alone in its stage and times the netlist at the slow corner before
+  placement, with an ideal clock and no wire load. There the worst path of
+  the pair has 700 ps of slack at the 2,500 ps period (a 16x16 piece) and
+  the carry recurrence through ``k_q`` has 760 ps. The pair has not been
+  placed.

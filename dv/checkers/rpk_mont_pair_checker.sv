@@ -35,8 +35,10 @@ module rpk_mont_pair_checker
   default disable iff (!rst_n);
 
   // STEP HANDSHAKE
+  // A step request may also be dropped together with the abort pulse, which
+  // the pair never accepts a step in.
   step_held :
-  assert property (step_valid && !step_ready && !abort |=> step_valid && $stable(step));
+  assert property (step_valid && !step_ready && !abort |=> abort || step_valid && $stable(step));
   ready_not_in_abort :
   assert property (step_ready |-> !abort);
   ready_means_engines :
@@ -58,6 +60,10 @@ module rpk_mont_pair_checker
                    int'(step.len_a) + int'(step.len_b) <= int'(MaxWords));
   step_lengths :
   assert property (step_valid && step_ready |-> step.len_a != '0 && step.len_a <= LenW'(MaxWords));
+  plain_b_length :
+  assert property (step_valid && step_ready && (step.mont0.en && step.mont0.plain ||
+                   step.mont1.en && step.mont1.plain) |->
+                   step.len_b != '0 && step.len_b <= LenW'(MaxWords / 2));
 
   // STREAM HANDSHAKE
   stream_held :
@@ -88,6 +94,10 @@ module rpk_mont_pair_checker
   assert property (step_valid && step_ready && step.mont0.en |-> busy[0]);
   busy_from_accept_1 :
   assert property (step_valid && step_ready && step.mont1.en |-> busy[1]);
+
+  // OUTPUT WRITES
+  one_writer_per_region :
+  assert property (pass_write == 2'b11 |-> pass_dst[2:0] != pass_dst[5:3]);
 
   // BYPASS ORDER
   // A stream read never reaches a word that an output pass has still to write,

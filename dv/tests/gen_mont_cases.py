@@ -314,10 +314,99 @@ def random_cases(rng):
     return script
 
 
+HAZARD_TOPS = (0, 1, 2, 3, 15, 31, 63)  # top words at s = 1, 2, 3, 4, 16, 32 and 64
+
+
+def hazard_modulus(script, rng):
+    """A 64-word N whose top bit is set in the top word of every size the
+    hazard script uses, so that hazard_operand values are below N at each."""
+    words = [rng.getrandbits(WORD) for _ in range(64)]
+    for k in HAZARD_TOPS:
+        words[k] |= 1 << (WORD - 1)
+    words[0] |= 1
+    n0 = (-pow(words[0], -1, 1 << WORD)) % (1 << WORD)
+    script.load(SEL_N, words)
+    script.load(SEL_N0, [n0])
+    return words
+
+
+def hazard_operand(rng, modulus):
+    words = [rng.getrandbits(WORD) for _ in range(64)]
+    for k in HAZARD_TOPS:
+        words[k] = rng.randrange(modulus[k])
+    return words
+
+
+def hazard_cases(rng):
+    script = Script("mont_hazard.txt")
+    modulus = hazard_modulus(script, rng)
+
+    def fresh(regions):
+        for region in regions:
+            script.load(region, hazard_operand(rng, modulus))
+
+    script.comment("a long product and then a short one on the same instance")
+    for short in (1, 4, 32):
+        fresh(range(4))
+        script.step(64, 0, 0, 1, [mont_unit(Q_SRC, 2), OFF])
+        script.step(short, 0, 0, 1, [mont_unit(Q_SRC, 3), OFF])
+        script.cmd("wait")
+        script.check(2, 64)
+        script.check(3, short)
+
+    script.comment("a long product and then a short one into the same region from the other instance")
+    fresh(range(4))
+    script.step(64, 0, 0, 1, [mont_unit(Q_SRC, 2), OFF])
+    script.step(1, 0, 0, 1, [OFF, mont_unit(P_SRC, 2)])
+    script.cmd("wait")
+    script.check(2, 64)
+
+    script.comment("a long product and then a short one that reads it through the bypass")
+    fresh(range(4))
+    script.step(64, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)])
+    script.step(2, 0, 2, 3, [mont_unit(Q_SRC, 0), OFF])
+    script.cmd("wait")
+    script.check(0, 2)
+    script.check(2, 64)
+    script.check(3, 64)
+
+    script.comment("a modular product to the stream that stalls, then a product on the same instance")
+    fresh(range(4))
+    script.cmd("stall 400")
+    script.step(16, 0, 0, 1, [mont_unit(Q_SRC, STREAM), OFF])
+    stream_line = script.lines.pop()  # checked after the second step
+    script.step(16, 0, 0, 1, [mont_unit(P_SRC, 3), OFF])
+    script.lines.append(stream_line)
+    script.check(3, 16)
+
+    script.comment("bypass into the other instance, one instance idle, and a plain step after a modular one")
+    fresh(range(4))
+    script.step(16, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)])
+    script.step(16, 0, 3, 2, [mont_unit(Q_SRC, 0), mont_unit(P_SRC, 1)])
+    script.step(16, 0, 1, 0, [OFF, mont_unit(Q_SRC, 2)])
+    script.step(16, 0, 2, 1, [mont_unit(ONE_SRC, 3), OFF])
+    script.step(16, 1, 3, 2, [OFF, (1, 1, P_SRC, 1)])
+    script.cmd("wait")
+    for region in range(4):
+        script.check(region, 32 if region == 1 else 16)
+
+    script.comment("abort swept over every cycle of a short step, each followed by a product")
+    for delay in range(0, 56):
+        fresh([0, 1])
+        script.step(3, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)])
+        script.cmd("abort %d" % delay)
+        script.step(3, 0, 0, 1, [mont_unit(P_SRC, 2), mont_unit(Q_SRC, 3)])
+        script.cmd("wait")
+        script.check(2, 3)
+        script.check(3, 3)
+    return script
+
+
 def main():
     rng = random.Random(SEED)
     folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
-    scripts = [modular_cases(rng), plain_cases(rng), control_cases(rng), random_cases(rng)]
+    scripts = [modular_cases(rng), plain_cases(rng), control_cases(rng), random_cases(rng),
+               hazard_cases(rng)]
     for script in scripts:
         script.write(folder)
 

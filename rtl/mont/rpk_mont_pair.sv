@@ -26,16 +26,16 @@ module rpk_mont_pair
   logic [LenW-1:0] words_q, iters_q, period_q;
   gen_state_e state_q;
   logic clear_active_q;
-  logic plain_drain_q;
+  logic drain_q;
   logic idle;
   logic accept;
-  logic step_plain;
+  logic step_plain, step_stream, step_short;
   logic [LenW-1:0] step_words, step_iters, step_period, step_min_period;
   logic [Units-1:0] unit_busy, unit_done, unit_start;
 
   assign idle = state_q == GEN_IDLE && unit_busy == '0 && !clear_active_q;
-  assign ctl.step_ready = state_q == GEN_IDLE && !clear_active_q && !plain_drain_q && !ctl.abort &&
-      !ctl.clear;
+  assign ctl.step_ready = state_q == GEN_IDLE && !clear_active_q && !drain_q && !step_short &&
+      !ctl.abort && !ctl.clear;
   assign accept = ctl.step_valid && ctl.step_ready;
 
   assign step_plain = ctl.step.mont0.en ? ctl.step.mont0.plain : ctl.step.mont1.plain;
@@ -142,12 +142,21 @@ module rpk_mont_pair
     end
   end
 
-  // The next step waits for a plain product to leave, because its output
-  // pass can stall on the stream and still reads T.
+  // DRAIN AND SHORT STEPS
+  assign step_stream = (ctl.step.mont0.en && ctl.step.mont0.dst == DstStream) ||
+      (ctl.step.mont1.en && ctl.step.mont1.dst == DstStream);
+
+  // A step with fewer words per iteration than the step whose output pass
+  // still runs would start its own pass, or read T, before that pass ends.
+  assign step_short = unit_busy != '0 && step_words < words_q;
+
+  // The next step waits for a plain product or a product sent to the stream
+  // to leave, because the stream can stall that output pass while it still
+  // reads T.
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort) plain_drain_q <= 1'b0;
-    else if (accept) plain_drain_q <= step_plain;
-    else if (state_q == GEN_IDLE && unit_busy == '0) plain_drain_q <= 1'b0;
+    if (!rst_n || ctl.abort) drain_q <= 1'b0;
+    else if (accept) drain_q <= step_plain || step_stream;
+    else if (state_q == GEN_IDLE && unit_busy == '0) drain_q <= 1'b0;
   end
 
   // Stream reads are issued StreamStage cycles after the slot.

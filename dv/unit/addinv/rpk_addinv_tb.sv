@@ -508,6 +508,92 @@ module rpk_addinv_tb;
     if (got[WordW-1:0] != '0) fail("select 6 not zero");
   endtask
 
+  // ABORT SWEEP
+  // Every op is aborted at each cycle of a short run, or at a stride for the
+  // long ones. After each abort no done may follow, the unit must be idle,
+  // n0' must be unchanged, and an ADD on fresh operands must be right.
+  task automatic test_abort_sweep(input ai_op_e op, input int words, input int stride);
+    ai_cmd_t cmd;
+    /* verilator lint_off UNUSEDSIGNAL */  // ADD gives no flag, and run_cmd itself checks the cycles
+    logic flag;
+    int cycles;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MaxBits-1:0] modulus;
+    logic [MaxBits-1:0] value;
+    logic [MaxBits-1:0] got;
+    /* verilator lint_off UNUSEDSIGNAL */  // read_value fills a whole value, n0' is one word
+    logic [MaxBits-1:0] n0_before;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int total;
+    int delay;
+    int last;
+
+    total = expected_cycles(op, words);
+    delay = 0;
+    last  = -1;
+    while (delay < total) begin
+      modulus = low_words({MaxWords{$urandom(), $urandom()}}, words);
+      modulus[0] = 1'b1;
+      modulus[words*WordW-1] = 1'b1;
+      value = low_words({MaxWords{$urandom(), $urandom()}}, words) % modulus;
+      write_value(AiSelN, modulus, words);
+      run_cmd(AI_N0, 1, 3'd0, 3'd0, 3'd0, flag, cycles);
+      write_value(3'd0, value, words);
+      write_value(3'd1, value, words);
+      read_value(AiSelN0, 1, n0_before);
+      if (n0_before[WordW-1:0] == '0) fail("n0' zero before an abort");
+      // A different N for the aborted command, so that an N0 that still lands shows up.
+      write_value(AiSelN, modulus ^ MaxBits'(2), words);
+
+      cmd = '{op: op, words: LenW'(words), dst: 3'd2, a: 3'd0, b: 3'd1};
+      @(negedge clk);
+      ctl.cmd       = cmd;
+      ctl.cmd_valid = 1'b1;
+      @(posedge clk);
+      while (!ctl.cmd_ready) @(posedge clk);
+      @(negedge clk);
+      ctl.cmd_valid = 1'b0;
+      for (int k = 0; k < delay; k++) begin
+        @(posedge clk);
+        if (ctl.done) fail($sformatf("%s done before its cycle count", op_name(op)));
+        @(negedge clk);
+      end
+      // The last cycles of a run end with done instead, which the other tests cover.
+      if (!ctl.busy) begin
+        if (delay < total - 2) fail($sformatf("%s ended early, at %0d", op_name(op), delay));
+        while (!ctl.done) @(posedge clk);
+        break;
+      end
+      ctl.abort = 1'b1;
+      @(posedge clk);
+      if (ctl.done) fail($sformatf("%s done in the abort cycle %0d", op_name(op), delay));
+      @(negedge clk);
+      ctl.abort = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        @(posedge clk);
+        if (ctl.done) fail($sformatf("done after abort of %s at %0d", op_name(op), delay));
+        if (ctl.busy) fail($sformatf("busy after abort of %s at %0d", op_name(op), delay));
+      end
+
+      read_value(AiSelN0, 1, got);
+      if (got[WordW-1:0] !== n0_before[WordW-1:0])
+        fail($sformatf("n0' changed by an aborted %s at %0d", op_name(op), delay));
+      write_value(AiSelN, modulus, words);
+      write_value(3'd3, value, words);
+      run_cmd(AI_ADD, words, 3'd5, 3'd3, 3'd3, flag, cycles);
+      read_value(3'd5, words, got);
+      if (low_words(got, words) !== (2 * value) % modulus)
+        fail($sformatf("wrong ADD after abort of %s at %0d", op_name(op), delay));
+
+      last = delay;
+      if (delay < 24 || delay >= total - 24) delay++;
+      else delay = (delay + stride < total - 24) ? delay + stride : total - 24;
+    end
+    if (last < total - 3) fail($sformatf("abort sweep of %s stopped at %0d", op_name(op), last));
+    $display("ABORT SWEEP %s s=%0d: aborts at 0 to %0d of %0d cycles", op_name(op), words, last,
+             total);
+  endtask
+
   // MAIN
   string cases_dir;
 
@@ -536,6 +622,13 @@ module rpk_addinv_tb;
     test_abort(AI_ADD, 3);
     test_abort_idle();
     test_reset();
+    test_abort_sweep(AI_ADD, 2, 1);
+    test_abort_sweep(AI_SUB, 3, 1);
+    test_abort_sweep(AI_CMP, 2, 1);
+    test_abort_sweep(AI_N0, 1, 1);
+    test_abort_sweep(AI_CLEAR, 1, 1);
+    test_abort_sweep(AI_R2, 2, 29);
+    test_abort_sweep(AI_INV, 2, 31);
 
     foreach (cycle_table[key]) $display("CYCLES %s: %0d", key, cycle_table[key]);
     if (!inv_cycles.exists(16) || !inv_cycles.exists(32)) fail("no INV run at s = 16 and 32");

@@ -227,6 +227,7 @@ module rpk_mont_pair_tb;
       if (command == "end") break;
       if (command[0] == "#") begin
         code = $fgets(rest, fd);
+        $display("cycle %0d:%s", cycle, rest.substr(0, rest.len() - 2));
         continue;
       end
       if (command == "load") begin
@@ -337,6 +338,7 @@ module rpk_mont_pair_tb;
     run_script({cases, "/mont_plain.txt"});
     run_script({cases, "/mont_control.txt"});
     run_script({cases, "/mont_random.txt"});
+    run_script({cases, "/mont_hazard.txt"});
     wait_idle();
     if (errors == 0) $display("PASS rpk_mont_pair_tb, %0d steps", steps_accepted);
     else begin
