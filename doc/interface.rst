@@ -656,7 +656,8 @@ high). APB accesses work from the first cycle after reset.
 
 While ``rst_n`` is low, no port accepts or starts a transfer: ``pready``,
 ``km_req``, ``km_ready``, ``trng_ready``, ``m_axi_awvalid``,
-``m_axi_arvalid`` and ``m_axi_wvalid`` are low.
+``m_axi_arvalid``, ``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready``
+are low.
 
 AXI does not allow a transaction to be abandoned. The AXI port must therefore
 be reset together with the interconnect port it connects to, so that the

@@ -178,6 +178,51 @@ sweep to end. The seeds below are those of the ``make test`` list.
      - not in the list
      - The same over 500 exponents in one run. It takes about 25 million
        cycles and raises the watchdog for itself.
+   * - ``stress``
+     - seeds 50, 150
+     - About 200 random jobs on all four rings at once, in epochs. Each epoch
+       gives every ring up to eight jobs (never more than the ring holds),
+       posted in chunks with doorbells at random times so the rings overlap.
+       The mix is ``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` with moduli of 2
+       to 4,096 bits (45 % up to 128 bits, 8 % above 1,536, which run
+       ``MODMUL`` only), operand and output lengths anywhere in their legal
+       range, byte offsets 0 to 15, 4 KiB crossings, random defined flags,
+       the operand values 0, 1, N-1 and N, even and wrong-length moduli, and
+       decode rejects taken from the ``corner`` list. Each epoch draws a new
+       memory setting (fixed latency, random latency up to 120 cycles,
+       backpressure up to 60 %, AW waiting for W on or off). About 5 % of
+       the jobs that pass decode get SLVERR or DECERR on one operand byte,
+       and about 5 % of those the model predicts ``OK`` get it on one output
+       byte. Four epochs in ten abort a random ring, half of them once that
+       ring's job is running, sometimes with a doorbell written during the
+       abort, and then enable the ring again. Now and then a ring gets
+       a new size (4 to 32 entries) and security, keeping at least one
+       secure and one non-secure ring. After each epoch every record is
+       checked against the model, every descriptor must have been fetched
+       once and have one record write, every AR and AW must lie in an area
+       of its own ring with that ring's ``AxPROT``, every strobed byte must
+       lie in an allowed area, ``CONS`` must only move forward and end at
+       ``PROD``, and ``IRQ_STATUS``, ``IRQ_SUMMARY`` (both views) and
+       ``irq`` must match the rings that ran.
+   * - ``irq_race``
+     - seed 51
+     - With a fixed 4-cycle memory, a W1C of ``DONE`` is swept from 3 cycles
+       before to 3 cycles after the cycle in which a record's OKAY response
+       sets ``DONE``, and likewise ``ERROR`` with a SLVERR on the record
+       write. The bit is set before each run. A W1C at or before that cycle
+       must leave the bit set, a later one must clear it, and ``irq`` must
+       follow. Every offset must be hit at least once.
+   * - ``doorbell_race``
+     - seed 52
+     - A second doorbell swept from 3 cycles before to 3 cycles after the
+       ``CONS`` update of the ring's only job, with ring 1 idle and with
+       ring 1 waiting. A doorbell written right after an abort and swept
+       around the completion of the ``ABORTED`` record, after which the
+       ring is enabled again. An abort whose access phase ends 2 to 9
+       cycles after a doorbell on an idle ring, where either nothing was
+       fetched and the job runs after the ring is enabled again, or the job
+       gets one ``ABORTED`` record. No job may be lost or run twice, and
+       ``PROD`` must keep every doorbell.
 
 The four ``naf_density_part`` runs cover 500 exponents between them and run
 in parallel, which keeps ``make test`` within its time. Each must meet 0.36
@@ -236,6 +281,10 @@ covergroup yet.
   and a failed record write.
 * Abort of an idle ring, during the load with eight reads in flight, during
   the store, and on each cycle around the commit point.
+* Abort at random times on four busy rings, a doorbell during an abort, and
+  an abort 2 to 9 cycles after a doorbell on an idle ring.
+* A W1C of ``DONE`` and of ``ERROR`` on each cycle from 3 before to 3 after
+  the status event, and a doorbell on each cycle around a ``CONS`` update.
 * Ring wrap with both phases at 4 and at 1,024 entries, all four rings with
   work, a ring disabled during its job.
 * Reset with reads in flight, with a write burst open, and when idle.
@@ -247,9 +296,31 @@ Known issues and gaps
   ``ZEROIZE``) is not in this build, so only its decode rejects are tested.
   The TRNG, key-manager and Q-Channel ports are not exercised, apart from
   their idle outputs after reset.
-* A W1C write that meets a new event on the same ``IRQ_STATUS`` bit in one
-  cycle is not tested, because the testbench cannot place the write on that
-  cycle with certainty.
+* ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
+  change inside the block. They watch the AXI and APB ports each cycle, aim
+  each write from the record's AW handshake and find the event cycle from
+  the first cycle ``irq`` is high after a reference run, less the delay
+  from a W1C access phase to ``irq`` falling. This holds as long as a W1C
+  and a new event reach ``irq`` through the same path.
+* An ``ABORT`` that ends two to five cycles after the ``PROD`` access phase
+  on an idle ring gets an ``ABORTED`` record and a ``CONS`` step with no
+  descriptor fetch on AXI, because the job started when its fetch was
+  requested inside the block (*Ruacana-PKE interface*, section Abort).
+  ``doorbell_race`` and ``stress`` accept a missing fetch for an
+  ``ABORTED`` record on that rule. Seed 52 of ``doorbell_race`` first
+  failed here on the host checker, which opened a job only when the fetch
+  was accepted. The checker now opens it when the fetch is requested.
+* ``stress`` seed 50 first failed on the mont pair checker assertion
+  ``step_held`` after an abort, because the sequencer withdrew a pending step
+  one cycle before the pair's abort pulse. The sequencer now holds it
+  through that cycle, and the checker allows a withdrawal only with the
+  abort.
+* ``stress`` checks that an aborted job really stopped only in epochs with
+  neither backpressure nor AW waiting for W, where a handshake cycle is also
+  the request cycle. Elsewhere an ``ABORTED`` record needs only a record AW
+  after the abort. At most one abort is made per epoch. Descriptor fetch
+  and record write errors are not injected in ``stress``, as ``dma``
+  covers them.
 * Reset of the block alone in mid-traffic is not tested. This build never
   grants quiescence, so the interface allows it only together with the
   memory port.

@@ -59,6 +59,9 @@ module rpk_host_checker
   logic                                 fetch_accept;
   logic                                 record_accept;
   logic                                 job_open_q;
+  logic                                 fetch_requested_q;
+  logic                                 fetched_q;
+  logic                                 fetch_present;
   logic    [         1:0]               records_q;
   logic                                 nonsecure_q;
   logic                                 seq_started_q;
@@ -73,6 +76,7 @@ module rpk_host_checker
   assign size_write = psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage) &&
       (paddr[5:0] == 6'h10);
   assign fetch_accept = cmd_valid && cmd_ready && (cmd.op == DMA_FETCH);
+  assign fetch_present = cmd_valid && (cmd.op == DMA_FETCH);
   assign record_accept = cmd_valid && cmd_ready && (cmd.op == DMA_RECORD);
   assign record_rise = record_issued && !record_issued_q;
   assign cmd_record = record_t'(cmd.record);
@@ -86,25 +90,36 @@ module rpk_host_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      size_q          <= {NumRings{SizeReset}};
-      job_open_q      <= 1'b0;
-      records_q       <= '0;
-      nonsecure_q     <= 1'b0;
-      seq_started_q   <= 1'b0;
-      record_issued_q <= 1'b0;
-      outstanding_q   <= '0;
+      size_q            <= {NumRings{SizeReset}};
+      job_open_q        <= 1'b0;
+      fetch_requested_q <= 1'b0;
+      fetched_q         <= 1'b0;
+      records_q         <= '0;
+      nonsecure_q       <= 1'b0;
+      seq_started_q     <= 1'b0;
+      record_issued_q   <= 1'b0;
+      outstanding_q     <= '0;
     end else begin
       record_issued_q <= record_issued;
       outstanding_q   <= outstanding_q + 3'(cmd_valid && cmd_ready) - 3'(dma_done);
 
       if (size_write) size_q[paddr[7:6]] <= size_wdata;
 
+      // A job opens when its FETCH is first presented, because an abort
+      // before the fetch is accepted still ends it with a record.
+      if (record_done) begin
+        job_open_q   <= 1'b0;
+        fetch_requested_q <= 1'b0;
+        fetched_q    <= 1'b0;
+      end
+      if (fetch_present && !fetch_requested_q) begin
+        job_open_q   <= 1'b1;
+        fetch_requested_q <= 1'b1;
+        records_q    <= '0;
+      end
       if (fetch_accept) begin
-        job_open_q  <= 1'b1;
-        records_q   <= '0;
+        fetched_q   <= 1'b1;
         nonsecure_q <= cmd.nonsecure;
-      end else if (record_done) begin
-        job_open_q <= 1'b0;
       end
 
       if (record_rise) records_q <= records_q + 2'd1;
@@ -172,7 +187,7 @@ module rpk_host_checker
 
   // ONE JOB IN FLIGHT
   a_fetch_one_job :
-  assert property (fetch_accept |-> !job_open_q);
+  assert property (fetch_accept |-> !(fetched_q && !record_done));
   a_fetch_while_active :
   assert property (cmd_valid && (cmd.op == DMA_FETCH) |-> job_active);
   a_record_closes_job :
@@ -181,6 +196,7 @@ module rpk_host_checker
   // ONE RECORD PER DESCRIPTOR
   a_record_once :
   assert property (record_rise |-> job_open_q && (records_q == '0));
+
   a_record_written :
   assert property (record_done |-> (records_q == 2'd1));
   a_record_response_done :

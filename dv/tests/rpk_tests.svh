@@ -1285,6 +1285,1148 @@ class rpk_tests extends rpk_fw;
     fw_finish($sformatf("naf_density %0d jobs", jobs_total));
   endtask
 
+  // RANDOM STRESS
+  bit stress_strict_abort;  // no AW or AR backpressure, so a handshake is its request
+  bit stress_irq_enable[rpk_pkg::NumRings];
+  int stress_cons_start[rpk_pkg::NumRings];
+  int stress_progress[rpk_pkg::NumRings];
+  bit stress_aborted[rpk_pkg::NumRings];
+  longint unsigned stress_abort_cycle[rpk_pkg::NumRings];
+  int stress_abort_next[rpk_pkg::NumRings];  // CONS once the aborted ring went idle
+  longint unsigned stress_enable_cycle[rpk_pkg::NumRings];
+  int stress_count_aborted = 0;
+  int stress_count_load_errors = 0;
+  int stress_count_store_errors = 0;
+  int stress_count_status[string];
+
+  // Moduli weighted toward small sizes to keep the run short
+  function int stress_bits();
+    int pick = $urandom_range(0, 99);
+    if (pick < 45) return $urandom_range(2, 128);
+    if (pick < 75) return $urandom_range(129, 512);
+    if (pick < 92) return $urandom_range(513, 1536);
+    return $urandom_range(1537, 4096);
+  endfunction
+
+  // Operand below N, or one of the edge values 0, 1, N-1 and N
+  function void stress_operand(rpk_model_pkg::byte_q_t n, int bits,
+                               output rpk_model_pkg::byte_q_t q);
+    int natural = (bits + 7) / 8;
+    int s = test_words(bits);
+    int pick = $urandom_range(0, 99);
+    int len;
+    q = {};
+    if (pick < 4) return;
+    if (pick < 7) begin
+      q = n;
+      return;
+    end
+    if (pick < 10) begin
+      q = n;
+      q[q.size()-1] = q[q.size()-1] & 8'hfe;
+      return;
+    end
+    if (pick < 12) begin
+      len = $urandom_range(1, 8 * s);
+      for (int i = 0; i < len; i++) q.push_back(8'h00);
+      q[len-1] = 8'h01;
+      return;
+    end
+    if (pick < 70) len = natural;
+    else if (pick < 85) len = $urandom_range(1, natural);
+    else len = $urandom_range(natural, 8 * s);
+    fw_random_below(n, len, q);
+  endfunction
+
+  function longint unsigned stress_alloc(int len);
+    int offset = $urandom_range(0, 15);
+    if (len > 1 && $urandom_range(0, 9) == 0) return fw_alloc(len, 0, $urandom_range(1, len - 1));
+    return fw_alloc(len, offset);
+  endfunction
+
+  function rpk_model_pkg::rpk_job stress_job(int ring);
+    rpk_model_pkg::byte_q_t n, a, b, n_padded;
+    rpk_model_pkg::rpk_job job;
+    rpk_model_pkg::rpk_job rejects[$];
+    logic [7:0] opcode;
+    int bits, s, natural, len_n, len_out, ebits, pick;
+
+    // decode rejects from the corner list
+    if ($urandom_range(0, 99) < 8) begin
+      test_reject_jobs(fw_secure[ring], rejects);
+      job = rejects[$urandom_range(0, rejects.size()-1)];
+      job.name = {"stress_", job.name};
+      return job;
+    end
+
+    bits = stress_bits();
+    s = test_words(bits);
+    natural = (bits + 7) / 8;
+    pick = $urandom_range(0, 99);
+    if (bits > 1536 || pick < 40) opcode = 8'(rpk_pkg::OP_MODMUL);
+    else if (pick < 75) opcode = 8'(rpk_pkg::OP_MODEXP_PUB);
+    else opcode = 8'(rpk_pkg::OP_MODINV);
+
+    // modulus, now and then even or of the wrong length
+    fw_random_modulus(bits, n);
+    pick = $urandom_range(0, 99);
+    if (pick < 3) n[n.size()-1] = n[n.size()-1] & 8'hfe;
+    else if (pick < 6) n[0] = n[0] & ~8'(1 << ((bits - 1) % 8));
+    len_n = ($urandom_range(0, 2) == 0) ? $urandom_range(natural, 8 * s) : natural;
+    n_padded = n;
+    while (n_padded.size() < len_n) n_padded.push_front(8'h00);
+
+    stress_operand(n, bits, a);
+    b = {};
+    ebits = 0;
+    if (opcode == 8'(rpk_pkg::OP_MODMUL)) begin
+      stress_operand(n, bits, b);
+    end else if (opcode == 8'(rpk_pkg::OP_MODEXP_PUB)) begin
+      int len_b;
+      if ($urandom_range(0, 9) == 0) ebits = $urandom_range(1, 3);
+      else if (bits <= 128) ebits = $urandom_range(1, 256);
+      else if (bits <= 512) ebits = $urandom_range(1, 128);
+      else ebits = $urandom_range(1, 32);
+      len_b = ($urandom_range(0, 3) == 0) ?
+          $urandom_range(0, 8 * test_words(ebits)) : (ebits + 7) / 8;
+      for (int i = 0; i < len_b; i++) b.push_back(8'($urandom));
+      if ($urandom_range(0, 49) == 0) foreach (b[i]) b[i] = 8'h00;
+    end else if ($urandom_range(0, 3) == 0) begin
+      for (int i = 0; i < 8; i++) b.push_back(8'($urandom));
+    end
+    len_out = $urandom_range(natural, 8 * s);
+
+    job = fw_job(opcode, bits, ebits);
+    job.name = $sformatf("stress_%s_%0d", rpk_model_pkg::opcode_name(opcode), bits);
+    if ($urandom_range(0, 9) == 0) job.desc.flags = 8'($urandom_range(0, 63));
+    job.desc.len_a = 16'(a.size());
+    job.desc.len_b = 16'(b.size());
+    job.desc.len_n = 16'(len_n);
+    job.desc.len_out = 16'(len_out);
+    job.desc.addr_a = stress_alloc(a.size());
+    job.desc.addr_b = stress_alloc(b.size());
+    job.desc.addr_n = stress_alloc(len_n);
+    job.desc.addr_out = stress_alloc(len_out);
+    fw_mem_write(job.desc.addr_a, a);
+    fw_mem_write(job.desc.addr_b, b);
+    fw_mem_write(job.desc.addr_n, n_padded);
+    return job;
+  endfunction
+
+  // One byte of an operand or of the output returns SLVERR or DECERR
+  function void stress_inject(rpk_model_pkg::rpk_job job);
+    longint unsigned addr[$];
+    longint unsigned len[$];
+    longint unsigned lo;
+    int pick = $urandom_range(0, 99);
+    int k;
+    logic [1:0] resp = $urandom_range(0, 1) == 1 ? rpk_pkg::RespSlverr : rpk_pkg::RespDecerr;
+
+    if (!job.predicted.reads_operands) return;
+    if (pick < 5) begin
+      if (job.desc.len_a != 0) begin
+        addr.push_back(job.desc.addr_a);
+        len.push_back(64'(job.desc.len_a));
+      end
+      if (job.desc.opcode != 8'(rpk_pkg::OP_MODINV) && job.desc.len_b != 0) begin
+        addr.push_back(job.desc.addr_b);
+        len.push_back(64'(job.desc.len_b));
+      end
+      addr.push_back(job.desc.addr_n);
+      len.push_back(64'(job.desc.len_n));
+      k  = $urandom_range(0, addr.size() - 1);
+      lo = addr[k] + 64'($urandom_range(0, int'(len[k]) - 1));
+      u_mem.add_error(lo, lo, resp, 1, 0);
+      job.bus_write = 0;
+      stress_count_load_errors++;
+    end else if (pick < 10 && job.predicted.status == 8'(rpk_pkg::ST_OK)) begin
+      lo = job.desc.addr_out + 64'($urandom_range(0, int'(job.desc.len_out) - 1));
+      u_mem.add_error(lo, lo, resp, 0, 1);
+      job.bus_write = 1;
+      stress_count_store_errors++;
+    end else begin
+      return;
+    end
+    job.bus_error = 1;
+    job.bus_resp = resp;
+    job.name = {job.name, job.bus_write ? "_store_error" : "_load_error"};
+  endfunction
+
+  // Non-secure rings take either kind of access
+  function bit stress_access(int ring);
+    return fw_secure[ring] ? 1'b1 : 1'($urandom_range(0, 1));
+  endfunction
+
+  task stress_post(int ring, int count);
+    for (int i = 0; i < count; i++) begin
+      rpk_model_pkg::rpk_job job;
+      job = stress_job(ring);
+      job.secure = fw_secure[ring];
+      fw_predict(job);
+      stress_inject(job);
+      fw_post(ring, job);
+    end
+  endtask
+
+  task stress_doorbell(int ring);
+    longint unsigned now = cycle_now();
+    foreach (fw_pending[ring][i])
+      if (fw_pending[ring][i].doorbell_cycle == 0) fw_pending[ring][i].doorbell_cycle = now;
+    fw_write(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), stress_access(ring));
+  endtask
+
+  task stress_setup_ring(int ring, bit secure);
+    stress_irq_enable[ring] = 1'($urandom_range(0, 1));
+    fw_ring_setup(ring, $urandom_range(2, 5), secure, stress_irq_enable[ring]);
+  endtask
+
+  function void stress_memory(int epoch);
+    int mode = $urandom_range(0, 4);
+    bit aw_waits = 1'($urandom_range(0, 1));
+    int backpressure = 0;
+    case (mode)
+      0: u_mem.set_fixed_latency($urandom_range(1, 24));
+      1: u_mem.set_latency(1, 16);
+      2: begin
+        u_mem.set_latency(1, 60);
+        backpressure = $urandom_range(10, 50);
+      end
+      3: begin
+        u_mem.set_latency(20, 120);
+        backpressure = $urandom_range(0, 30);
+      end
+      default: begin
+        u_mem.set_latency(1, 8);
+        backpressure = $urandom_range(30, 60);
+      end
+    endcase
+    if (mode != 0) u_mem.set_backpressure(backpressure);
+    u_mem.set_aw_waits_for_w(aw_waits);
+    stress_strict_abort = backpressure == 0 && !aw_waits;
+    $display("NOTE stress epoch %0d: memory mode %0d, backpressure %0d, AW waits for W %0d", epoch,
+             mode, backpressure, aw_waits);
+  endfunction
+
+  // Abort, an optional doorbell while it drains, then re-enable
+  task stress_abort(int ring, int extra);
+    logic [31:0] value;
+    longint unsigned start;
+
+    fw_write(fw_ring_reg(ring, FwAbort), 32'h1, stress_access(ring));
+    stress_abort_cycle[ring] = cycle_now() - 1;
+    stress_aborted[ring] = 1;
+    if (extra > 0) begin
+      stress_post(ring, extra);
+      stress_doorbell(ring);
+    end
+
+    start = cycle_now();
+    forever begin
+      fw_read(fw_ring_reg(ring, FwRingStatus), value);
+      if (value[0] == 0) break;
+      if (cycle_now() - start > TestJobTimeout) begin
+        fw_fail($sformatf("ring %0d still ACTIVE long after its abort", ring));
+        break;
+      end
+      wait_cycles(16);
+    end
+    fw_read(fw_ring_reg(ring, FwCtrl), value);
+    fw_check(value[0] == 0, $sformatf(
+             "ring %0d: CTRL 0x%0h after abort, expected ENABLE clear", ring, value));
+    fw_read(fw_ring_reg(ring, FwCons), value);
+    stress_abort_next[ring] = int'(value[9:0]);
+
+    // A disabled ring must not move
+    wait_cycles($urandom_range(0, 400));
+    fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'(stress_abort_next[ring]), 32'h3ff,
+                   $sformatf("ring %0d CONS while disabled after abort", ring));
+    fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'(fw_prod[ring]), 32'h3ff, $sformatf(
+                   "ring %0d PROD after abort", ring));
+    fw_write(fw_ring_reg(ring, FwCtrl), {30'b0, fw_secure[ring], 1'b1}, stress_access(ring));
+    stress_enable_cycle[ring] = cycle_now() - 1;
+    $display("NOTE stress: ring %0d aborted at cycle %0d, CONS %0d, re-enabled at %0d", ring,
+             stress_abort_cycle[ring], stress_abort_next[ring], stress_enable_cycle[ring]);
+  endtask
+
+  // Polls every CONS until each ring reaches its producer index. CONS must
+  // only move forward and never pass the jobs posted in this epoch.
+  task stress_drain(longint unsigned timeout);
+    longint unsigned start = cycle_now();
+    logic [31:0] value;
+    bit all_done;
+    forever begin
+      all_done = 1;
+      for (int ring = 0; ring < 4; ring++) begin
+        int progress;
+        fw_read(fw_ring_reg(ring, FwCons), value);
+        progress = (int'(value[9:0]) - stress_cons_start[ring] + fw_ring_entries(ring)) %
+            fw_ring_entries(ring);
+        if (progress < stress_progress[ring] || progress > fw_pending[ring].size())
+          fw_fail($sformatf(
+                  "ring %0d: CONS %0d went from %0d to %0d completions of %0d posted",
+                  ring,
+                  value[9:0],
+                  stress_progress[ring],
+                  progress,
+                  fw_pending[ring].size()
+                  ));
+        stress_progress[ring] = progress;
+        if (int'(value[9:0]) != fw_prod[ring]) all_done = 0;
+      end
+      if (all_done) return;
+      if (cycle_now() - start > timeout) begin
+        fw_fail($sformatf("stress: rings not drained within %0d cycles", timeout));
+        return;
+      end
+      wait_cycles(64);
+    end
+  endtask
+
+  function longint unsigned stress_last_cycle(bit on_write, longint unsigned addr,
+                                              output int count);
+    longint unsigned cycle = 0;
+    count = 0;
+    if (on_write) begin
+      foreach (u_mem.aw_log[i])
+      if (u_mem.aw_log[i].addr == addr) begin
+        cycle = u_mem.aw_log[i].cycle;
+        count++;
+      end
+    end else begin
+      foreach (u_mem.ar_log[i])
+      if (u_mem.ar_log[i].addr == addr && u_mem.ar_log[i].len == 3) begin
+        cycle = u_mem.ar_log[i].cycle;
+        count++;
+      end
+    end
+    return cycle;
+  endfunction
+
+  // The record of the job an abort hit decides which outcome it must carry
+  function void stress_resolve_abort(rpk_model_pkg::rpk_job job, longint unsigned fetch_cycle,
+                                     longint unsigned record_cycle);
+    rpk_model_pkg::byte_q_t bytes;
+    rpk_pkg::record_t record;
+    int ring = job.ring;
+    longint unsigned abort_cycle = stress_abort_cycle[ring];
+    int candidate = (stress_abort_next[ring] - 1 + fw_ring_entries(ring)) % fw_ring_entries(ring);
+
+    if (!stress_aborted[ring]) return;
+    if (job.index == stress_abort_next[ring] && fetch_cycle != 0 &&
+        fetch_cycle < stress_enable_cycle[ring])
+      fw_fail($sformatf(
+              "ring %0d index %0d fetched at cycle %0d while the ring was disabled (re-enabled at %0d)",
+              ring,
+              job.index,
+              fetch_cycle,
+              stress_enable_cycle[ring]
+              ));
+    if (job.index != candidate) return;
+
+    fw_mem_read(fw_cpl_base[ring] + 64'(16 * job.index), 16, bytes);
+    record = rpk_model_pkg::record_from_bytes(bytes);
+    if (record.status == 8'(rpk_pkg::ST_ABORTED)) begin
+      fw_check(record_cycle > abort_cycle, $sformatf(
+               "ring %0d index %0d: ABORTED although its record AW at cycle %0d came before the abort at %0d",
+               ring,
+               job.index,
+               record_cycle,
+               abort_cycle
+               ));
+      job.predicted.status = 8'(rpk_pkg::ST_ABORTED);
+      job.predicted.products_known = 0;
+      job.predicted.products1_known = 0;
+      job.bus_error = 0;
+      job.output_undefined = 1;
+      fw_allow_write(job.desc.addr_out, 64'(job.desc.len_out));
+      stress_count_aborted++;
+    end else if (stress_strict_abort && fetch_cycle != 0 && fetch_cycle < abort_cycle &&
+                 record_cycle > abort_cycle + 1) begin
+      fw_fail($sformatf(
+              "ring %0d index %0d: status %s, but the abort at cycle %0d came between its fetch at %0d and its record AW at %0d",
+              ring,
+              job.index,
+              rpk_model_pkg::status_name(
+                  record.status
+              ),
+              abort_cycle,
+              fetch_cycle,
+              record_cycle
+              ));
+    end
+  endfunction
+
+  // Every AR and AW lies in an area of its own ring and carries its AxPROT
+  function void stress_check_areas(int epoch);
+    longint unsigned lo[$];
+    longint unsigned hi[$];
+    int prot[$];
+    bit on_write[$];
+    int outside = 0;
+    int bad_prot = 0;
+
+    for (int ring = 0; ring < 4; ring++) begin
+      int p = fw_secure[ring] ? 0 : 2;
+      lo.push_back(fw_desc_base[ring]);
+      hi.push_back(fw_desc_base[ring] + 64'(64 * fw_ring_entries(ring)) - 1);
+      prot.push_back(p);
+      on_write.push_back(0);
+      lo.push_back(fw_cpl_base[ring]);
+      hi.push_back(fw_cpl_base[ring] + 64'(16 * fw_ring_entries(ring)) - 1);
+      prot.push_back(p);
+      on_write.push_back(1);
+      foreach (fw_pending[ring][i]) begin
+        rpk_model_pkg::rpk_job job;
+        longint unsigned addr[4];
+        int len[4];
+        job = fw_pending[ring][i];
+        if (!job.predicted.reads_operands) continue;
+        addr = '{job.desc.addr_a, job.desc.addr_b, job.desc.addr_n, job.desc.addr_out};
+        len = '{
+            int'(job.desc.len_a),
+            int'(job.desc.len_b),
+            int'(job.desc.len_n),
+            int'(job.desc.len_out)
+        };
+        if (job.desc.opcode == 8'(rpk_pkg::OP_MODINV)) len[1] = 0;
+        for (int k = 0; k < 4; k++) begin
+          if (len[k] == 0) continue;
+          lo.push_back(addr[k] & ~64'hf);
+          hi.push_back((addr[k] + 64'(len[k]) - 1) | 64'hf);
+          prot.push_back(p);
+          on_write.push_back(k == 3);
+        end
+      end
+    end
+
+    for (int write = 0; write < 2; write++) begin
+      int count;
+      count = (write != 0) ? u_mem.aw_log.size() : u_mem.ar_log.size();
+      for (int i = 0; i < count; i++) begin
+        rpk_tb_pkg::axi_addr_rec_t request;
+        longint unsigned first, last;
+        int found;
+        request = (write != 0) ? u_mem.aw_log[i] : u_mem.ar_log[i];
+        first = request.addr;
+        last = (first & ~64'hf) + 64'(16 * (int'(request.len) + 1)) - 1;
+        found = -1;
+        foreach (lo[k])
+        if (on_write[k] == write[0] && first >= lo[k] && last <= hi[k]) begin
+          found = k;
+          break;
+        end
+        if (found < 0) begin
+          if (outside < 4)
+            $display(
+                "ERROR: stress epoch %0d: %s of 0x%010h, %0d beats, outside every area (cycle %0d)",
+                epoch,
+                (write != 0) ? "AW" : "AR",
+                first,
+                request.len + 1,
+                request.cycle
+            );
+          outside++;
+        end else if (request.prot != prot[found]) begin
+          bad_prot++;
+        end
+      end
+    end
+    fw_check(outside == 0, $sformatf(
+             "stress epoch %0d: %0d requests outside the job areas", epoch, outside));
+    fw_check(bad_prot == 0, $sformatf(
+             "stress epoch %0d: %0d requests with another ring's AxPROT", epoch, bad_prot));
+  endfunction
+
+  task stress_check_epoch(int epoch);
+    logic [3:0] summary_secure = '0;
+    logic [3:0] summary_nonsecure = '0;
+    longint unsigned now;
+
+    test_wait_idle(TestJobTimeout);
+    stress_check_areas(epoch);
+    now = cycle_now();
+
+    for (int ring = 0; ring < 4; ring++) begin
+      int records;
+      int posted;
+      records = 0;
+      posted  = fw_pending[ring].size();
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'(fw_prod[ring]), 32'h3ff, $sformatf(
+                     "stress ring %0d CONS", ring));
+      fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, {29'b0, fw_prod_phase[ring], 2'b00},
+                     32'h7, $sformatf("stress ring %0d RING_STATUS", ring));
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, {30'b0, fw_secure[ring], 1'b1}, 32'h3,
+                     $sformatf("stress ring %0d CTRL", ring));
+
+      // One fetch and one record per descriptor
+      while (fw_pending[ring].size() != 0) begin
+        rpk_model_pkg::rpk_job job;
+        int fetches, writes;
+        longint unsigned fetch_cycle, record_cycle;
+        job = fw_pending[ring].pop_front();
+        fetch_cycle = stress_last_cycle(0, fw_desc_base[ring] + 64'(64 * job.index), fetches);
+        record_cycle = stress_last_cycle(1, fw_cpl_base[ring] + 64'(16 * job.index), writes);
+        stress_resolve_abort(job, fetch_cycle, record_cycle);
+
+        // An abort can stop a job between its internal fetch request and the AR
+        fw_check(
+            (fetches == 1 || fetches == 0 && job.predicted.status == 8'(rpk_pkg::ST_ABORTED)) &&
+                 writes == 1,
+            $sformatf(
+            "ring %0d index %0d: %0d descriptor fetches and %0d record writes, expected one each",
+            ring,
+            job.index,
+            fetches,
+            writes
+            ));
+        fw_check_job(job, now - job.doorbell_cycle);
+        begin
+          rpk_model_pkg::byte_q_t bytes;
+          fw_mem_read(fw_cpl_base[ring] + 64'(16 * job.index), 16, bytes);
+          stress_count_status[rpk_model_pkg::status_name(bytes[0])]++;
+        end
+      end
+      foreach (u_mem.aw_log[i])
+      if (u_mem.aw_log[i].addr >= fw_cpl_base[ring] &&
+          u_mem.aw_log[i].addr < fw_cpl_base[ring] + 64'(16 * fw_ring_entries(
+              ring
+          )))
+        records++;
+      fw_check(records == posted, $sformatf(
+               "ring %0d: %0d record writes for %0d descriptors", ring, records, posted));
+
+      // Every record returned OKAY, so DONE is set exactly when a job ran
+      fw_read_expect(fw_ring_reg(ring, FwIrqStatus), 1, 0, {30'b0, 1'b0, posted != 0}, 32'h3,
+                     $sformatf("stress ring %0d IRQ_STATUS", ring));
+      if (posted != 0 && stress_irq_enable[ring]) begin
+        summary_secure[ring] = 1;
+        if (!fw_secure[ring]) summary_nonsecure[ring] = 1;
+      end
+    end
+
+    fw_read_expect(FwRegIrqSummary, 1, 0, {28'b0, summary_secure}, 32'hf,
+                   "stress IRQ_SUMMARY secure");
+    fw_read_expect(FwRegIrqSummary, 0, 0, {28'b0, summary_nonsecure}, 32'hf,
+                   "stress IRQ_SUMMARY non-secure");
+    fw_check(irq_w == (summary_secure != 0), $sformatf(
+             "stress epoch %0d: irq %0d with IRQ_SUMMARY 0x%0h", epoch, irq_w, summary_secure));
+    for (int ring = 0; ring < 4; ring++)
+      fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3, stress_access(ring));
+    fw_read_expect(FwRegIrqSummary, 1, 0, 32'h0, 32'hf, "stress IRQ_SUMMARY after W1C");
+    wait_cycles(2);
+    fw_check(irq_w == 0, "stress: irq high after W1C of every ring");
+
+    fw_clear_logs($sformatf("stress epoch %0d", epoch));
+    u_mem.clear_errors();
+    fw_allow_lo = {};
+    fw_allow_hi = {};
+    fw_check(u_mem.reads_outstanding == 0 && u_mem.writes_outstanding == 0, $sformatf(
+             "stress epoch %0d: AXI transactions open while idle", epoch));
+  endtask
+
+  task stress_epoch(int epoch, output int posted);
+    int quota[rpk_pkg::NumRings];
+    int abort_ring = -1;
+    bit abort_done = 0;
+    logic [31:0] status;
+
+    for (int ring = 0; ring < 4; ring++) begin
+      int room;
+      room = fw_ring_entries(ring) - 1;
+      quota[ring] = $urandom_range(0, room < 8 ? room : 8);
+      stress_cons_start[ring] = fw_prod[ring];
+      stress_progress[ring] = 0;
+      stress_aborted[ring] = 0;
+    end
+    if ($urandom_range(0, 99) < 40) begin
+      abort_ring = $urandom_range(0, 3);
+      if (quota[abort_ring] == 0) quota[abort_ring] = 1;
+    end
+
+    // Chunks of jobs to random rings at random times
+    forever begin
+      int candidates[$];
+      candidates = {};
+      for (int ring = 0; ring < 4; ring++) if (quota[ring] > 0) candidates.push_back(ring);
+      if (candidates.size() == 0 && (abort_ring < 0 || abort_done)) break;
+
+      if (candidates.size() != 0) begin
+        int ring, chunk;
+        ring  = candidates[$urandom_range(0, candidates.size()-1)];
+        chunk = $urandom_range(1, quota[ring]);
+        if (ring == abort_ring && !abort_done && chunk == quota[ring] && chunk > 1) chunk--;
+        stress_post(ring, chunk);
+        quota[ring] -= chunk;
+        stress_doorbell(ring);
+        wait_cycles($urandom_range(0, 2000));
+      end
+
+      if (abort_ring >= 0 && !abort_done && ($urandom_range(
+              0, 2
+          ) == 0 || candidates.size() == 0)) begin
+        // Half the aborts wait until the ring's job runs
+        if ($urandom_range(0, 1) == 1 && fw_pending[abort_ring].size() != 0) begin
+          longint unsigned start;
+          start = cycle_now();
+          do begin
+            fw_read(FwRegStatus, status);
+          end while (!(status[1] && int'(status[3:2]) == abort_ring) &&
+                     cycle_now() - start < 20_000);
+          wait_cycles($urandom_range(0, 600));
+        end
+        stress_abort(abort_ring, quota[abort_ring]);
+        quota[abort_ring] = 0;
+        abort_done = 1;
+      end
+    end
+
+    posted = 0;
+    for (int ring = 0; ring < 4; ring++) posted += fw_pending[ring].size();
+    stress_drain(64'(posted + 1) * TestJobTimeout / 4);
+    stress_check_epoch(epoch);
+  endtask
+
+  task test_stress(int jobs_total);
+    int jobs_done = 0;
+    int epoch = 0;
+    bit secure[rpk_pkg::NumRings];
+
+    test_start();
+    for (int ring = 0; ring < 4; ring++) secure[ring] = 1'($urandom_range(0, 1));
+    if (secure[0] == secure[1] && secure[1] == secure[2] && secure[2] == secure[3])
+      secure[$urandom_range(0, 3)] = !secure[0];
+    for (int ring = 0; ring < 4; ring++) stress_setup_ring(ring, secure[ring]);
+    fw_clear_logs("stress setup");
+
+    while (jobs_done < jobs_total) begin
+      int posted;
+      epoch++;
+
+      // New sizes and security for some rings now and then
+      if (epoch > 1 && $urandom_range(0, 3) == 0) begin
+        int ring;
+        ring = $urandom_range(0, 3);
+        secure[ring] = 1'($urandom_range(0, 1));
+        if (secure[0] == secure[1] && secure[1] == secure[2] && secure[2] == secure[3])
+          secure[(ring+1)%4] = !secure[ring];
+        for (int r = 0; r < 4; r++)
+        if (r == ring || secure[r] != fw_secure[r]) stress_setup_ring(r, secure[r]);
+        fw_clear_logs("stress setup");
+      end
+
+      stress_memory(epoch);
+      $display("NOTE stress epoch %0d: sizes %0d %0d %0d %0d, secure %0d%0d%0d%0d", epoch,
+               fw_log2size[0], fw_log2size[1], fw_log2size[2], fw_log2size[3], fw_secure[0],
+               fw_secure[1], fw_secure[2], fw_secure[3]);
+      stress_epoch(epoch, posted);
+      jobs_done += posted;
+    end
+
+    u_mem.set_aw_waits_for_w(0);
+    u_mem.set_backpressure(0);
+    u_mem.set_latency(1, 16);
+    $display("NOTE stress: %0d jobs in %0d epochs, %0d aborted, %0d load errors, %0d store errors",
+             jobs_done, epoch, stress_count_aborted, stress_count_load_errors,
+             stress_count_store_errors);
+    foreach (stress_count_status[name])
+      $display("NOTE stress: %0d records with status %s", stress_count_status[name], name);
+    fw_finish("stress");
+  endtask
+
+  // RACE TESTS
+  // The monitor samples the ports after the drive skew, so its cycle numbers
+  // match those of the memory logs.
+  longint unsigned race_b_cycles[$];
+  longint unsigned race_write_cycles[$];
+  logic [11:0] race_write_addr[$];
+  longint unsigned race_irq_rises[$];
+  longint unsigned race_irq_falls[$];
+  longint unsigned race_clear_delay = 1;  // cycles from a W1C access phase to irq low
+  bit race_monitor_on = 0;
+
+  task race_monitor_start();
+    race_monitor_on = 1;
+    fork
+      begin
+        bit irq_before;
+        irq_before = irq_w;
+        while (race_monitor_on) begin
+          @(posedge clk);
+          #(2 * DriveSkew);
+          if (m_axi_bvalid && m_axi_bready) race_b_cycles.push_back(cycle_count);
+          if (psel && penable && pwrite) begin
+            race_write_cycles.push_back(cycle_count);
+            race_write_addr.push_back(paddr);
+          end
+          if (irq_w && !irq_before) race_irq_rises.push_back(cycle_count);
+          if (!irq_w && irq_before) race_irq_falls.push_back(cycle_count);
+          irq_before = irq_w;
+        end
+      end
+    join_none
+  endtask
+
+  // Only while nothing is outstanding, so B number k belongs to AW number k
+  function void race_clear_logs(string where);
+    fw_clear_logs(where);
+    race_b_cycles = {};
+    race_write_cycles = {};
+    race_write_addr = {};
+    race_irq_rises = {};
+    race_irq_falls = {};
+  endfunction
+
+  function longint unsigned race_last_write(logic [11:0] addr);
+    for (int i = race_write_cycles.size() - 1; i >= 0; i--)
+    if (race_write_addr[i] == addr) return race_write_cycles[i];
+    fw_fail($sformatf("race monitor saw no write to 0x%03h", addr));
+    return 0;
+  endfunction
+
+  function longint unsigned race_record_b(int ring, int index);
+    int k = -1;
+    foreach (u_mem.aw_log[i])
+    if (u_mem.aw_log[i].addr == fw_cpl_base[ring] + 64'(16 * index)) k = i;
+    if (k < 0 || k >= race_b_cycles.size()) begin
+      fw_fail($sformatf("ring %0d index %0d: no B response seen for the record", ring, index));
+      return 0;
+    end
+    return race_b_cycles[k];
+  endfunction
+
+  // Waits until the access phase of the next APB write falls in `target`
+  task race_write_at(longint unsigned target, logic [11:0] addr, logic [31:0] data,
+                     output longint unsigned access);
+    @(posedge clk);
+    #(DriveSkew / 2);
+    while (cycle_now() + 1 < target) begin
+      @(posedge clk);
+      #(DriveSkew / 2);
+    end
+    fw_write(addr, data);
+    access = race_last_write(addr);
+  endtask
+
+  task race_write_now(logic [11:0] addr, logic [31:0] data, output longint unsigned access);
+    fw_write(addr, data);
+    access = race_last_write(addr);
+  endtask
+
+  task race_wait_inactive(int ring);
+    logic [31:0] value;
+    longint unsigned start = cycle_now();
+    forever begin
+      fw_read(fw_ring_reg(ring, FwRingStatus), value);
+      if (value[0] == 0) return;
+      if (cycle_now() - start > TestJobTimeout) begin
+        fw_fail($sformatf("ring %0d still ACTIVE", ring));
+        return;
+      end
+      wait_cycles(8);
+    end
+  endtask
+
+  function int race_index(int ring, int steps);
+    return (fw_prod[ring] + steps) % fw_ring_entries(ring);
+  endfunction
+
+  // Aborted job expectations
+  function void race_expect_aborted(rpk_model_pkg::rpk_job job);
+    job.predicted.status = 8'(rpk_pkg::ST_ABORTED);
+    job.predicted.products_known = 0;
+    job.predicted.products1_known = 0;
+    job.output_undefined = 1;
+    fw_allow_write(job.desc.addr_out, 64'(job.desc.len_out));
+  endfunction
+
+  // Watches the AW channel live for the handshake at `addr`
+  task race_wait_aw(longint unsigned addr, output longint unsigned cycle);
+    longint unsigned start = cycle_now();
+    forever begin
+      @(posedge clk);
+      #(2 * DriveSkew);
+      if (m_axi_awvalid && m_axi_awready && 64'(m_axi_awaddr) == addr) begin
+        cycle = cycle_count;
+        return;
+      end
+      if (cycle_count - start > TestJobTimeout) begin
+        fw_fail($sformatf("no AW to 0x%010h within %0d cycles", addr, TestJobTimeout));
+        cycle = cycle_count;
+        return;
+      end
+    end
+  endtask
+
+  // A W1C whose access phase is in cycle w drops irq in cycle w + delay.
+  // Measured with irq high and no event near, so that an event seen on irq in
+  // cycle r meets a W1C in cycle r - delay.
+  task race_calibrate(int ring);
+    longint unsigned access;
+    race_clear_logs("calibration");
+    race_write_now(fw_ring_reg(ring, FwIrqStatus), 32'h3, access);
+    wait_cycles(8);
+    if (race_irq_falls.size() == 0 || race_irq_falls[0] <= access) begin
+      fw_fail("calibration: irq did not fall after a W1C of every status bit");
+      return;
+    end
+    race_clear_delay = race_irq_falls[0] - access;
+    $display("NOTE race calibration: irq falls %0d cycles after the W1C access phase",
+             race_clear_delay);
+  endtask
+
+  // The cycle in which a W1C meets the status change that irq shows after
+  // the B response. Every status bit must be clear before the run.
+  function longint unsigned race_event_cycle(longint unsigned response);
+    foreach (race_irq_rises[i])
+    if (race_irq_rises[i] > response) return race_irq_rises[i] - race_clear_delay;
+    fw_fail($sformatf("irq did not rise after the B response at cycle %0d", response));
+    return response;
+  endfunction
+
+  // One job whose record B returns OKAY (DONE) or SLVERR (ERROR), with an
+  // optional W1C of that bit aimed at `aim` cycles after the record's AW
+  task race_irq_job(int ring, int event_bit, bit w1c, longint unsigned aim,
+                    output longint unsigned record_aw, output longint unsigned response,
+                    output longint unsigned access);
+    rpk_model_pkg::rpk_job job = test_small_job();
+    longint unsigned record = fw_cpl_base[ring] + 64'(16 * fw_prod[ring]);
+    longint unsigned doorbell;
+    logic [31:0] value;
+    bit done;
+
+    test_wait_idle(TestJobTimeout);
+    race_clear_logs("irq_race");
+    job.name = (event_bit != 0) ? "irq_race_error" : "irq_race_done";
+    if (event_bit == 1) u_mem.add_error(record, record + 15, rpk_pkg::RespSlverr, 0, 1);
+    fw_post(ring, job);
+    job.doorbell_cycle = cycle_now();
+    race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+    race_wait_aw(record, record_aw);
+    access = 0;
+    if (w1c)
+      race_write_at(record_aw + aim, fw_ring_reg(ring, FwIrqStatus), 32'(1 << event_bit), access);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    response = race_record_b(ring, job.index);
+    wait_cycles(8);
+
+    if (event_bit == 0) begin
+      if (done) fw_check_ring(ring);
+    end else begin
+      void'(fw_pending[ring].pop_front());
+      u_mem.clear_errors();
+      fw_read(fw_ring_reg(ring, FwRingStatus), value);
+      fw_check(value[1] == 1, $sformatf(
+               "irq_race: RING_STATUS 0x%0h after a failed record write, expected HALTED", value));
+      fw_ring_enable(ring, 1);
+    end
+  endtask
+
+  task test_irq_race();
+    int ring = 0;
+    longint unsigned record_aw, response, access, aim, event_delay;
+    logic [31:0] value;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(ring, 3, 1);
+    race_monitor_start();
+
+    for (int event_bit = 0; event_bit < 2; event_bit++) begin
+      string name;
+      int seen[7];
+      name = (event_bit != 0) ? "ERROR" : "DONE";
+      seen = '{default: 0};
+
+      // Reference run from a clear status
+      fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3);
+      race_irq_job(ring, event_bit, 0, 0, record_aw, response, access);
+      begin
+        longint unsigned rise;
+        rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+        race_calibrate(ring);
+        race_irq_rises = {rise};
+      end
+      event_delay = race_event_cycle(response) - response;
+      aim = response + event_delay - record_aw;
+      $display("NOTE irq_race %s: record B %0d cycles after its AW, event %0d cycles after B",
+               name, response - record_aw, event_delay);
+
+      // Offsets -3 to 3 from the event, repeated until each one has been hit
+      for (int attempt = 0; attempt < 35; attempt++) begin
+        longint relative;
+        bit set;
+        int delta;
+        delta = attempt % 7 - 3;
+        if (attempt >= 7 && seen[delta+3] != 0) continue;
+
+        // The bit is set before the race, so a W1C after the event clears it
+        fw_read(fw_ring_reg(ring, FwIrqStatus), value);
+        if (value[event_bit] == 0) race_irq_job(ring, event_bit, 0, 0, record_aw, response, access);
+        fw_read(fw_ring_reg(ring, FwIrqStatus), value);
+        fw_check(value[event_bit] == 1, $sformatf("irq_race %s: bit not set before the race", name
+                 ));
+
+        race_irq_job(ring, event_bit, 1, aim + 64'(delta), record_aw, response, access);
+        fw_read(fw_ring_reg(ring, FwIrqStatus), value);
+        set = value[event_bit];
+        relative = longint'(access) - longint'(response + event_delay);
+        if (relative >= -3 && relative <= 3) seen[int'(relative)+3]++;
+        $display("NOTE irq_race %s: W1C %0d cycles from the event, bit %0d", name, relative, set);
+        if (relative <= 0)
+          fw_check(
+              set == 1, $sformatf(
+              "irq_race %s: W1C %0d cycles from the event cleared the new event", name, relative));
+        else
+          fw_check(set == 0, $sformatf(
+                   "irq_race %s: W1C %0d cycles after the event left the bit set", name, relative));
+        wait_cycles(2);
+        fw_check(irq_w == (value[1:0] != 0), $sformatf(
+                 "irq_race %s: irq %0d with IRQ_STATUS 0x%0h", name, irq_w, value));
+      end
+      for (int k = 0; k < 7; k++)
+      fw_check(seen[k] != 0, $sformatf(
+               "irq_race %s: no run placed the W1C %0d cycles from the event", name, k - 3));
+    end
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("irq_race");
+  endtask
+
+  // Counts descriptor fetches and record writes of one index
+  function void race_once(int ring, int index, string where);
+    int fetches, writes;
+    void'(stress_last_cycle(0, fw_desc_base[ring] + 64'(64 * index), fetches));
+    void'(stress_last_cycle(1, fw_cpl_base[ring] + 64'(16 * index), writes));
+    fw_check(fetches == 1 && writes == 1, $sformatf(
+             "%s: ring %0d index %0d fetched %0d times with %0d record writes, expected one each",
+             where,
+             ring,
+             index,
+             fetches,
+             writes
+             ));
+  endfunction
+
+  task test_doorbell_race();
+    longint unsigned doorbell, response, access, record_aw, aim, abort_aim;
+    rpk_model_pkg::rpk_job first, second, other;
+    logic [31:0] value;
+    bit done;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    for (int ring = 0; ring < 4; ring++) fw_ring_setup(ring, 3, 1);
+    race_monitor_start();
+
+    // PROD WRITE MEETS THE CONS UPDATE
+    // Every status is cleared before a run, so the first irq rise marks the
+    // cycle in which the first job completes.
+    race_clear_logs("doorbell_race");
+    first = test_small_job();
+    fw_post(0, first);
+    first.doorbell_cycle = cycle_now();
+    race_write_now(fw_ring_reg(0, FwProd), 32'(fw_prod[0]), doorbell);
+    race_wait_aw(fw_cpl_base[0] + 64'(16 * first.index), record_aw);
+    fw_wait_ring(0, TestJobTimeout, done);
+    response = race_record_b(0, first.index);
+    wait_cycles(8);
+    begin
+      longint unsigned rise;
+      rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+      race_calibrate(0);
+      race_irq_rises = {rise};
+    end
+    aim = race_event_cycle(response) - record_aw;
+    if (done) fw_check_ring(0);
+    $display("NOTE doorbell_race: CONS update %0d cycles after the record's AW", aim);
+
+    for (int busy = 0; busy < 2; busy++) begin
+      int seen[7];
+      seen = '{default: 0};
+      for (int attempt = 0; attempt < 35; attempt++) begin
+        string where;
+        longint relative;
+        int delta;
+        delta = attempt % 7 - 3;
+        if (attempt >= 7 && seen[delta+3] != 0) continue;
+        where = $sformatf("doorbell_race CONS attempt %0d ring 1 busy %0d", attempt, busy);
+        test_wait_idle(TestJobTimeout);
+        for (int ring = 0; ring < 4; ring++) fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3);
+        race_clear_logs("doorbell_race");
+        first  = test_small_job();
+        second = test_small_job();
+        fw_post(0, first);
+        fw_post(0, second);
+        if (busy != 0) begin
+          other = test_small_job();
+          fw_post(1, other);
+        end
+        first.doorbell_cycle  = cycle_now();
+        second.doorbell_cycle = first.doorbell_cycle;
+        race_write_now(fw_ring_reg(0, FwProd), 32'(second.index), doorbell);
+        if (busy != 0) fw_doorbell(1);
+        race_wait_aw(fw_cpl_base[0] + 64'(16 * first.index), record_aw);
+        race_write_at(record_aw + aim + 64'(delta), fw_ring_reg(0, FwProd), 32'(fw_prod[0]),
+                      access);
+        fw_wait_ring(0, TestJobTimeout, done);
+        if (busy != 0) fw_wait_ring(1, TestJobTimeout, done);
+        test_wait_idle(TestJobTimeout);
+        response = race_record_b(0, first.index);
+        relative = longint'(access) - longint'(race_event_cycle(response));
+        if (relative >= -3 && relative <= 3) seen[int'(relative)+3]++;
+        $display("NOTE %s: PROD write %0d cycles from the CONS update", where, relative);
+        race_once(0, first.index, where);
+        race_once(0, second.index, where);
+        if (busy != 0) race_once(1, other.index, where);
+        fw_check_ring(0);
+        fw_check_ring(1);
+      end
+      for (int k = 0; k < 7; k++)
+      fw_check(seen[k] != 0, $sformatf(
+               "doorbell_race: no PROD write %0d cycles from the CONS update (ring 1 busy %0d)",
+               k - 3,
+               busy
+               ));
+    end
+
+    // PROD WRITE DURING AN ABORT
+    // A long MODEXP_PUB is aborted 300 cycles after its doorbell, and the
+    // next doorbell is written right after the abort or around the cycle in
+    // which the ABORTED record completes.
+    abort_aim = 0;
+    for (int attempt = 0; attempt <= 8; attempt++) begin
+      string where;
+      int ring;
+      int delta;
+      longint unsigned abort_access;
+      rpk_model_pkg::rpk_job later[$];
+      ring  = 2;
+      later = {};
+      delta = (attempt - 2) % 7 - 3;
+      if (attempt == 0) where = "doorbell_race abort reference";
+      else if (attempt == 1) where = "doorbell_race abort back to back";
+      else where = $sformatf("doorbell_race abort attempt %0d", attempt);
+      test_wait_idle(TestJobTimeout);
+      for (int r = 0; r < 4; r++) fw_write(fw_ring_reg(r, FwIrqStatus), 32'h3);
+      race_clear_logs("doorbell_race");
+      first = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 512, 64, 1);
+      fw_post(ring, first);
+      race_expect_aborted(first);
+      for (int i = 0; i < 2; i++) begin
+        later.push_back(test_small_job());
+        fw_post(ring, later[i]);
+      end
+      first.doorbell_cycle = cycle_now();
+      race_write_now(fw_ring_reg(ring, FwProd), 32'(later[0].index), doorbell);
+      race_write_at(doorbell + 300, fw_ring_reg(ring, FwAbort), 32'h1, abort_access);
+      foreach (later[i]) later[i].doorbell_cycle = cycle_now();
+      if (attempt == 1) begin
+        fw_write(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]));
+      end else if (attempt > 1) begin
+        race_wait_aw(fw_cpl_base[ring] + 64'(16 * first.index), record_aw);
+        race_write_at(record_aw + abort_aim + 64'(delta), fw_ring_reg(ring, FwProd),
+                      32'(fw_prod[ring]), access);
+      end else begin
+        race_wait_aw(fw_cpl_base[ring] + 64'(16 * first.index), record_aw);
+      end
+      race_wait_inactive(ring);
+      wait_cycles(100);
+      response = race_record_b(ring, first.index);
+      if (attempt == 0) begin
+        abort_aim = race_event_cycle(response) - record_aw;
+        $display(
+            "NOTE doorbell_race: ABORTED record completes %0d cycles after its AW, %0d after the abort",
+            abort_aim, record_aw + abort_aim - abort_access);
+        fw_write(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]));
+      end else if (attempt > 1) begin
+        $display("NOTE %s: PROD write %0d cycles from the ABORTED record's completion", where,
+                 longint'(access) - longint'(race_event_cycle(response)));
+      end
+
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h2, 32'h3, {where, ": CTRL"});
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'(later[0].index), 32'h3ff, {where, ": CONS"
+                     });
+      fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'(fw_prod[ring]), 32'h3ff, {where, ": PROD"
+                     });
+      fw_check(fw_reads_in(fw_desc_base[ring] + 64'(64 * later[0].index), 64) == 0, {
+               where, ": the next descriptor was fetched while disabled"});
+      fw_check_job(fw_pending[ring].pop_front(), cycle_now() - first.doorbell_cycle);
+
+      // The doorbell survives the abort
+      fw_ring_enable(ring, 1);
+      fw_wait_ring(ring, TestJobTimeout, done);
+      test_wait_idle(TestJobTimeout);
+      race_once(ring, first.index, where);
+      foreach (later[i]) race_once(ring, later[i].index, where);
+      if (done) fw_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+
+    // PROD AND ABORT BACK TO BACK ON AN IDLE RING
+    for (int gap = 0; gap < 8; gap++) begin
+      string where;
+      int ring;
+      int index;
+      int fetches, writes;
+      longint unsigned abort_access, record_cycle;
+      where = $sformatf("doorbell_race abort gap %0d", gap);
+      ring  = 3;
+      test_wait_idle(TestJobTimeout);
+      race_clear_logs("doorbell_race");
+      first = test_small_job();
+      index = fw_prod[ring];
+      fw_post(ring, first);
+      @(posedge clk);
+      #(DriveSkew / 2);
+      first.doorbell_cycle = cycle_now();
+      race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+      if (gap > 0) wait_cycles(gap);
+      race_write_now(fw_ring_reg(ring, FwAbort), 32'h1, abort_access);
+      race_wait_inactive(ring);
+      wait_cycles(200);
+      test_wait_idle(TestJobTimeout);
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h2, 32'h3, {where, ": CTRL"});
+      fw_read(fw_ring_reg(ring, FwCons), value);
+      void'(stress_last_cycle(0, fw_desc_base[ring] + 64'(64 * index), fetches));
+      record_cycle = stress_last_cycle(1, fw_cpl_base[ring] + 64'(16 * index), writes);
+      $display("NOTE %s: abort %0d cycles after the doorbell, CONS %0d, %0d fetches, %0d records",
+               where, abort_access - doorbell, value[9:0], fetches, writes);
+      if (int'(value[9:0]) == index) begin
+        // The abort came first: nothing fetched, the job waits for ENABLE
+        fw_check(fetches == 0 && writes == 0, $sformatf(
+                 "%s: CONS unchanged but %0d fetches and %0d record writes", where, fetches, writes
+                 ));
+        fw_ring_enable(ring, 1);
+        fw_wait_ring(ring, TestJobTimeout, done);
+        test_wait_idle(TestJobTimeout);
+        race_once(ring, index, where);
+        if (done) fw_check_ring(ring);
+        else fw_pending[ring].delete();
+      end else begin
+        fw_check(int'(value[9:0]) == (index + 1) % fw_ring_entries(ring), $sformatf(
+                 "%s: CONS %0d, expected %0d or %0d", where, value[9:0], index, index + 1));
+        // The job runs from its internal fetch request, which an abort can
+        // stop before the AR is issued
+        fw_check(record_cycle > abort_access && writes == 1 && fetches <= 1, $sformatf(
+                 "%s: %0d record writes (last AW at cycle %0d) and %0d fetches for an abort at %0d",
+                 where,
+                 writes,
+                 record_cycle,
+                 fetches,
+                 abort_access
+                 ));
+        race_expect_aborted(first);
+        fw_check_ring(ring);
+        fw_ring_enable(ring, 1);
+      end
+    end
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("doorbell_race");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -1305,6 +2447,9 @@ task automatic run_test(input string name);
     "reset": tests.test_reset();
     "naf_density": tests.test_naf_density(500);
     "naf_density_part": tests.test_naf_density(125);
+    "stress": tests.test_stress(200);
+    "irq_race": tests.test_irq_race();
+    "doorbell_race": tests.test_doorbell_race();
     default: tb_error({"unknown test ", name});
   endcase
 endtask
