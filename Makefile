@@ -20,7 +20,7 @@ VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 TB_BIN := $(BUILD)/tb/Vrpk_tb
 TB_DPI := dv/model/rpk_bn_dpi.c
 
-.PHONY: all lint test sim cycles elab synth unit clean
+.PHONY: all lint test sim cycles elab synth unit mutants clean
 
 all: lint test elab
 
@@ -43,12 +43,17 @@ sim: $(TB_BIN)
 test: $(TB_BIN) unit
 	@bash dv/run_tests.sh $(TB_BIN) dv/tests/test_list.txt $(BUILD)/test
 
-cycles: $(TB_BIN) unit
+cycles: $(TB_BIN)
 	@bash dv/run_cycles.sh $(TB_BIN) $(BUILD)
 
 # UNIT TESTBENCHES
 unit:
 	@bash dv/run_units.sh $(BUILD)
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/table.tsv, each on a copy of the tree.
+mutants:
+	@bash dv/mutants/run.sh
 
 # ELABORATION CHECK
 elab:

@@ -18,6 +18,7 @@ DV  := $(ROOT)/dv/checkers/rpk_addinv_checker.sv \
 build: $(BUILD)/obj/Vrpk_addinv_tb
 
 $(BUILD)/obj/Vrpk_addinv_tb: $(RTL) $(DV)
+	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
 	  -x-assign unique -x-initial unique \
 	  --top-module rpk_addinv_tb -Mdir $(BUILD)/obj $(RTL) $(DV)

@@ -9,3 +9,4 @@ dv/checkers/rpk_mont_checker.sv
 dv/checkers/rpk_mont_pair_checker.sv
 dv/checkers/rpk_mont_bind.sv
 dv/unit/mont/rpk_mont_pair_tb.sv
+dv/unit/mont/rpk_mont_idle_check.sv

@@ -18,6 +18,7 @@ TB_BIN := $(BUILD)/obj/Vrpk_spad_tb
 build: $(TB_BIN)
 
 $(TB_BIN): $(RTL) $(DV)
+	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
 	  -x-assign unique -x-initial unique \
 	  --top-module rpk_spad_tb -Mdir $(BUILD)/obj $(RTL) $(DV) > $(BUILD)/build.log 2>&1 \
