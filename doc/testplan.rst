@@ -289,6 +289,43 @@ covergroup yet.
   work, a ring disabled during its job.
 * Reset with reads in flight, with a write burst open, and when idle.
 
+Planned tests for parts not in this build
+-----------------------------------------
+
+These cases come from the review of the plan. Their rules are already in
+*Ruacana-PKE interface* (section Rules for parts not in this build), and
+the tests will join the list with the parts they need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``slot_exp_length``
+     - ``MODEXP_SEC`` on a 2,048-bit EXP slot with ``ebits`` of 64, 128 and
+       2,048 is rejected with ``BAD_SIZE``, and with ``ebits`` = 0 it runs
+       over all 32 stored words and matches the model.
+   * - ``key_load_abort``
+     - A ``KEY_LOAD`` into a full RSA-2048 slot aborted after n, e and p,
+       and a ``ZEROIZE`` aborted halfway. Afterwards the slot reads as empty
+       (``SLOT_EMPTY`` at decode) and a bound monitor sees every slot word
+       zero before the ``ABORTED`` record.
+   * - ``crt_q_above_p``
+     - ``RSA_CRT_PRIV`` with keys whose p and q are swapped (dp, dq and
+       qinv recomputed), including p = 11, q = 13 style small cases at the
+       smallest size, with and without ``VERIFY``.
+   * - ``qch_clock_stop``
+     - A granted quiescence request, then the testbench stops ``clk`` and
+       writes a doorbell. ``qactive`` must rise from ``psel``, the access
+       must wait for the restarted clock and then complete, and the job must
+       run. A request during an APB transfer is denied.
+
+The abort of an AW that has not been accepted, with a subordinate that waits
+for WVALID, is already in ``abort`` and in the DMA unit bench. A ring
+disabled during its job, whose new owner cannot change its security or
+addresses before ``ACTIVE`` falls, is already in ``rings``.
+
 Known issues and gaps
 ---------------------
 
