@@ -139,36 +139,15 @@ macro to flop or macro).
 Results
 -------
 
-These figures were measured by ``make synth`` on the full engine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - cells
-     - 198,332
-   * - area, macros included
-     - 40,718.5 um^2
-   * - flops
-     - 17,287
-   * - worst setup slack, ``clk``
-     - 757.8 ps
-   * - worst setup slack, ``in2reg``
-     - 338.7 ps
-   * - worst setup slack, ``in2out``
-     - 322.9 ps
-   * - worst setup slack, ``reg2out``
-     - 957.1 ps
-   * - carry recurrence (``k_q`` to ``k_q``)
-     - 757.8 ps
+The figures of the latest run of ``make synth`` on the full engine are in
+the README, with the target that measured them.
 
 The APB inputs arrive 750 ps into the cycle, which leaves about 1,700 ps
 for the register decode and whatever follows it. The ring address adders
 therefore run one cycle ahead on registered values and stay out of that
 cone (Host interface and scheduler, Job lifecycle). The tightest input paths
-are the abort, which must reach the DMA in its own access phase, and
-``pslverr``. The carry recurrence is also the worst path between flops.
+run from ``paddr`` to ``prdata`` and ``pslverr``, and the abort, which must
+reach the DMA in its own access phase.
 
 Limits
 ------
