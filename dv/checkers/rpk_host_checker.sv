@@ -59,7 +59,6 @@ module rpk_host_checker
   logic                                 fetch_accept;
   logic                                 record_accept;
   logic                                 job_open_q;
-  logic                                 fetch_requested_q;
   logic                                 fetched_q;
   logic                                 fetch_present;
   logic    [         1:0]               records_q;
@@ -90,15 +89,14 @@ module rpk_host_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      size_q            <= {NumRings{SizeReset}};
-      job_open_q        <= 1'b0;
-      fetch_requested_q <= 1'b0;
-      fetched_q         <= 1'b0;
-      records_q         <= '0;
-      nonsecure_q       <= 1'b0;
-      seq_started_q     <= 1'b0;
-      record_issued_q   <= 1'b0;
-      outstanding_q     <= '0;
+      size_q          <= {NumRings{SizeReset}};
+      job_open_q      <= 1'b0;
+      fetched_q       <= 1'b0;
+      records_q       <= '0;
+      nonsecure_q     <= 1'b0;
+      seq_started_q   <= 1'b0;
+      record_issued_q <= 1'b0;
+      outstanding_q   <= '0;
     end else begin
       record_issued_q <= record_issued;
       outstanding_q   <= outstanding_q + 3'(cmd_valid && cmd_ready) - 3'(dma_done);
@@ -108,14 +106,12 @@ module rpk_host_checker
       // A job opens when its FETCH is first presented, because an abort
       // before the fetch is accepted still ends it with a record.
       if (record_done) begin
-        job_open_q   <= 1'b0;
-        fetch_requested_q <= 1'b0;
-        fetched_q    <= 1'b0;
+        job_open_q <= 1'b0;
+        fetched_q  <= 1'b0;
       end
-      if (fetch_present && !fetch_requested_q) begin
-        job_open_q   <= 1'b1;
-        fetch_requested_q <= 1'b1;
-        records_q    <= '0;
+      if (fetch_present && !job_open_q) begin
+        job_open_q <= 1'b1;
+        records_q  <= '0;
       end
       if (fetch_accept) begin
         fetched_q   <= 1'b1;
