@@ -102,12 +102,8 @@ Ports
      - 1
      - Interrupt, level, high while any ring has an enabled status bit set.
 
-In this build the key-manager and TRNG ports are held at their idle values
-(``km_req``, ``km_ready`` and ``trng_ready`` low). The block never grants
-quiescence: ``qacceptn`` stays high, ``qactive`` stays high, and every
-request is denied (``qdeny`` follows the synchronized inverse of ``qreqn``, so
-it rises a few cycles after ``qreqn`` falls and falls a few cycles after it
-rises again).
+The key-manager, TRNG and Q-Channel ports are described in `Key slots`_,
+`Random words`_ and `Power control`_.
 
 Operation
 ---------
@@ -184,6 +180,14 @@ Global registers
      - RO
      - Bit r is ring r's ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR. Bits of
        secure rings read as 0 for a non-secure access.
+   * - 0x010
+     - ``ENTROPY_TIMEOUT``
+     - RW
+     - [31:0] cycles a routine waits for one TRNG word before the job ends
+       with ``ENTROPY_TIMEOUT``. 0 waits forever. Resets to 0. Readable by
+       every access, written only by a secure access (a non-secure write gives
+       ``pslverr``). A job uses the value the register had when the job
+       started computing.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -350,7 +354,9 @@ little-endian 64-bit words.
    * - 0
      - 60:48
      - ``ebits``
-     - Exponent length in bits for ``MODEXP_PUB``, 1 to 4,096.
+     - Exponent length in bits for ``MODEXP_PUB`` and for ``MODEXP_SEC``
+       with the exponent in memory, 1 to 4,096. 0 for ``MODEXP_SEC`` with
+       ``SLOT_EXP``.
    * - 1
      - 15:0
      - ``len_a``
@@ -417,24 +423,25 @@ Opcodes
        must be below N. 0^0 gives 1.
    * - 0x03
      - ``MODEXP_SEC``
-     - 
-     - Montgomery ladder on a secret exponent. Not in this build.
+     - A = base, B = exponent, N, or A = base and an EXP slot
+     - base^e mod N by a Montgomery ladder whose timing does not depend on
+       the base or the exponent. See `Secret exponentiation`_.
    * - 0x04
      - ``RSA_CRT_PRIV``
-     - 
-     - RSA private operation in CRT form on a key slot. Not in this build.
+     - A = m and an RSA slot
+     - m^d mod n in CRT form. See `RSA private operation`_.
    * - 0x05
      - ``MODINV``
      - A = a, N
      - a^-1 mod N. a must be below N.
    * - 0x06
      - ``KEY_LOAD``
-     - 
-     - Key load from the key manager. Not in this build.
+     - key-manager stream
+     - Loads a slot. See `Key slots`_.
    * - 0x07
      - ``ZEROIZE``
-     - 
-     - Slot zeroization. Not in this build.
+     - none
+     - Clears one slot, or every slot with ``ALL``, and marks it empty.
 
 Decode checks
 ~~~~~~~~~~~~~
@@ -452,24 +459,52 @@ first failing check in this order gives the status:
      - ``BAD_OPCODE``
    * - ``flags[7:6]`` not 0
      - ``BAD_FLAGS``
+   * - ``MODEXP_SEC`` with ``BLIND`` but without ``SLOT_EXP``
+     - ``BAD_FLAGS``
    * - Non-secure ring with ``KEY_LOAD``, ``ZEROIZE``, ``RSA_CRT_PRIV`` or
        ``MODEXP_SEC`` with ``SLOT_EXP``
      - ``PRIVILEGE``
-   * - Slot named and empty (every slot is empty in this build)
+   * - ``RSA_CRT_PRIV`` or ``MODEXP_SEC`` with ``SLOT_EXP`` naming an empty
+       slot
      - ``SLOT_EMPTY``
-   * - ``MODEXP_SEC`` without a slot, ``KEY_LOAD`` or ``ZEROIZE``
-     - ``UNSUPPORTED``
-   * - ``bits`` outside 2 to 4,096, ``ebits`` outside 1 to 4,096 for
-       ``MODEXP_PUB``, an operand length above 8*s bytes (the exponent's
-       above 8*ceil(ebits/64)), or ``len_out`` outside ceil(bits/8) to 8*s
+   * - The named slot's type is not RSA for ``RSA_CRT_PRIV`` or not EXP for
+       ``MODEXP_SEC``, its s differs from ceil(``bits``/64), or
+       ``MODEXP_SEC`` with ``BLIND`` names a slot not marked prime
+     - ``SLOT_MISMATCH``
+   * - ``bits`` outside 2 to 4,096 (128 to 4,096 for an RSA ``KEY_LOAD``),
+       ``ebits`` outside 1 to 4,096 where the exponent is in memory,
+       ``ebits`` not 0 for ``MODEXP_SEC`` with ``SLOT_EXP``, an operand
+       length above 8*s bytes (the exponent's above 8*ceil(ebits/64)), or
+       ``len_out`` outside ceil(bits/8) to 8*s
      - ``BAD_SIZE``
    * - An address of a used operand or the output with bits 63:40 set, or
        whose last byte lies above 2^40 - 1
      - ``BAD_ADDRESS``
 
-Only the operands an opcode uses are checked (``MODINV`` ignores B), and
-``len_n`` must also be at least 1. An operand of length 0 is checked only for
-address bits 63:40.
+Only the operands an opcode uses are checked, and a used ``len_n`` must also
+be at least 1. An operand of length 0 is checked only for address bits
+63:40. The operands in use are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Opcode
+     - Checked fields
+   * - ``MODMUL``, ``MODEXP_PUB``, ``MODEXP_SEC`` without a slot
+     - ``bits``, A, B, N, output
+   * - ``MODINV``
+     - ``bits``, A, N, output
+   * - ``MODEXP_SEC`` with ``SLOT_EXP``, ``RSA_CRT_PRIV``
+     - ``bits``, A, output
+   * - ``KEY_LOAD``
+     - ``bits``
+   * - ``ZEROIZE``
+     - none
+
+``ZEROIZE`` and ``KEY_LOAD`` name a slot that may be empty or full. No key
+word is read before every decode check has passed, and a job rejected at
+decode reads no key word and runs no product.
 
 Operand checks
 ~~~~~~~~~~~~~~
@@ -488,6 +523,10 @@ After the load, before any product runs, in this order:
      - ``MODULUS_LENGTH``
    * - A (or B for ``MODMUL``) at least N
      - ``OPERAND_RANGE``
+
+The modulus checks apply where N comes from memory. A slot's modulus was
+checked by its ``KEY_LOAD``, so ``MODEXP_SEC`` with ``SLOT_EXP`` and
+``RSA_CRT_PRIV`` check only A against the slot's modulus.
 
 Completion record
 -----------------
@@ -581,7 +620,7 @@ Status codes
      - Reserved flag bits set. Flags an opcode does not use are ignored.
    * - 0x08
      - ``UNSUPPORTED``
-     - The opcode is known but not present in this build.
+     - Not given by this build. The code is kept for later opcodes.
    * - 0x10
      - ``EVEN_MODULUS``
      - N is even.
@@ -593,16 +632,21 @@ Status codes
      - An operand is at least N.
    * - 0x13
      - ``NOT_INVERTIBLE``
-     - ``MODINV`` of a value sharing a factor with N.
+     - ``MODINV`` of a value sharing a factor with N, or an
+       ``RSA_CRT_PRIV`` blinding factor without an inverse mod n, which a
+       working TRNG gives with probability below 2^-100.
    * - 0x14
      - ``VERIFY_FAULT``
-     - Reserved for the secret path.
+     - ``RSA_CRT_PRIV`` with ``VERIFY``: the result raised to e was not m.
+       Nothing was written to the output.
    * - 0x15
      - ``KEY_FORMAT``
-     - Reserved for the secret path.
+     - ``KEY_LOAD``: the stream was short or long, ``km_last`` was
+       misplaced, or a load check failed. The slot is empty.
    * - 0x16
      - ``ENTROPY_TIMEOUT``
-     - Reserved for the secret path.
+     - A wait for one TRNG word reached ``ENTROPY_TIMEOUT`` cycles. Nothing
+       was written to the output.
    * - 0x20
      - ``BUS_ERROR``
      - SLVERR or DECERR on a descriptor fetch, an operand load or the result
@@ -643,52 +687,275 @@ Operand reads cover the 16-byte aligned span of the operand. A write burst's
 W beats may be presented before its AW is accepted. The engine holds
 ``AWVALID`` and ``WVALID`` until accepted, with stable payload.
 
+Key slots
+---------
+
+The engine holds eight key slots that no bus can read. A slot is filled only
+by ``KEY_LOAD`` from the key manager and emptied by ``ZEROIZE``, by a failed
+or aborted ``KEY_LOAD`` and by reset. Each slot is either empty or holds one
+RSA key or one EXP key (a modulus and a secret exponent). Decode keeps a copy
+of every slot's type, s, prime flag and, for RSA, the bit length of e, so
+its checks read no key word.
+
+Slot layouts
+~~~~~~~~~~~~
+
+Each value is stored least significant word first. s = ceil(``bits``/64)
+and h = ceil(s/2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Field
+     - RSA slot
+     - EXP slot
+   * - header
+     - word 0
+     - word 0
+   * - n or modulus
+     - s words from word 1
+     - s words from word 1
+   * - e
+     - 1 word at 1 + s
+     - s words at 1 + s (the secret exponent)
+   * - p
+     - h words at 2 + s
+     -
+   * - q
+     - h words at 2 + s + h
+     -
+   * - dp
+     - h words at 2 + s + 2h
+     -
+   * - dq
+     - h words at 2 + s + 3h
+     -
+   * - qinv
+     - h words at 2 + s + 4h
+     -
+
+The header word holds the type in bits 1:0 (1 RSA, 2 EXP), the prime flag in
+bit 8, s in bits 22:16 and the bit length of e in bits 38:32 (RSA only).
+Other bits are 0.
+
+Key-manager stream
+~~~~~~~~~~~~~~~~~~
+
+A ``KEY_LOAD`` descriptor gives the slot, ``bits`` (the length of n or of the
+EXP modulus), ``KEY_EXP`` for an EXP key (otherwise RSA) and ``PRIME`` to
+mark an EXP modulus as prime. The key manager sends the slot's fields after
+the header in layout order, one 64-bit word per transfer:
+
+* RSA: n (s words), e (1 word), p, q, dp, dq and qinv (h words each), that
+  is s + 1 + 5h words.
+* EXP: the modulus and the exponent, s words each, that is 2s words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Rule
+   * - ``km_req``
+     - High while a ``KEY_LOAD`` job can take words, from after decode until
+       the last expected word is taken or the load fails. It falls in the
+       cycle after an abort write ends its access phase, after a format
+       error, and while ``rst_n`` is low, and it stays low until the reset
+       sweep has ended.
+   * - ``km_valid``, ``km_data``, ``km_last``
+     - A word is taken in a cycle with ``km_valid`` and ``km_ready`` high.
+       ``km_last`` marks the last word of the stream. The key manager offers
+       words only while it sees ``km_req`` and drops the rest of its stream
+       when ``km_req`` falls.
+   * - ``km_ready``
+     - High only while ``km_req`` is high.
+
+The load checks run as the words arrive:
+
+* ``km_last`` on a word before the last expected word (a short stream), or
+  ``km_last`` low on the last expected word (a long stream or a missing
+  ``km_last``), gives ``KEY_FORMAT``. In the second case ``km_req`` falls
+  after the last expected word and no further word is taken.
+* n, p and q of an RSA key and the EXP modulus must be odd with a nonzero top
+  word, otherwise ``KEY_FORMAT``. The other fields are not checked.
+
+A ``KEY_LOAD`` marks its slot empty before it takes the first word. It writes
+the header and marks the slot full only after the last word has passed every
+check. On ``KEY_FORMAT`` or an abort the slot is swept (128 cycles) and left
+empty before the record is written. A ``KEY_LOAD`` into a full slot replaces
+its key. The record of a ``KEY_LOAD`` carries zero product counts.
+
+Key firewall
+~~~~~~~~~~~~
+
+Key words reach only the arithmetic units' own buffers. They never appear in
+the working half of the scratchpad, on AXI, on APB or in a completion record.
+Values derived from key words (blinded exponents, CRT half results) do pass
+through the working half, which is cleared before the job's record is
+written.
+
+``ZEROIZE``
+~~~~~~~~~~~
+
+``ZEROIZE`` marks the named slot empty and clears its 256 words in 128
+cycles, or with ``ALL`` marks every slot empty and clears the whole vault in
+1,024 cycles. Its record follows the sweep. An abort of a ``ZEROIZE`` lets
+the sweep finish before the ``ABORTED`` record.
+
+Random words
+------------
+
+``trng_valid``, ``trng_data`` and ``trng_ready`` form a valid/ready port. A
+word is taken in a cycle with ``trng_valid`` and ``trng_ready`` high.
+``trng_ready`` is high only while a routine waits for a word, so the source
+may hold a word for any time. Words are taken only by jobs with ``BLIND``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Job
+     - Words
+   * - ``MODEXP_SEC`` with ``BLIND``
+     - 1 (exponent blinding)
+   * - ``RSA_CRT_PRIV`` with ``BLIND``
+     - s - 1 (the base blinding factor r, below 2^(64(s-1))) and 2 (the
+       exponent blinding factors of the two halves)
+
+A routine that waits stalls until a word arrives. When ``ENTROPY_TIMEOUT`` is
+not 0 and one wait lasts that many cycles, the job ends with
+``ENTROPY_TIMEOUT``. An abort also ends a wait.
+
+Secret exponentiation
+---------------------
+
+``MODEXP_SEC`` computes base^e mod N with a Montgomery ladder. The ladder
+takes one step per exponent bit, most significant first, and the steps
+differ only in which operand each multiplier reads. The number of steps is
+fixed by the descriptor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Exponent
+     - Ladder steps
+   * - In memory (B, ``ebits``)
+     - ``ebits``
+   * - In an EXP slot
+     - 64s
+   * - In a prime EXP slot with ``BLIND``
+     - 64(s + 1), on x + r(N - 1) with a 64-bit TRNG word r
+
+0^0 is 1, with and without ``BLIND``. The job's cycle count and product
+counts depend only on the opcode, flags, ``bits``, ``ebits`` and the memory
+and TRNG timing, never on the base, the exponent or the modulus.
+
+RSA private operation
+---------------------
+
+``RSA_CRT_PRIV`` computes m^d mod n on an RSA slot as
+m_p = m^dp mod p and m_q = m^dq mod q, each on a Montgomery ladder of 64h
+steps, recombined by Garner's formula m_q + q * (qinv * (m_p - m_q) mod p).
+p and q may be stored in either order, because m_q is reduced mod p before
+the subtraction. Options:
+
+* ``BLIND``: the base is multiplied by r^e mod n for a random r below
+  2^(64(s-1)), and the result by r^-1 mod n. Each half's exponent is blinded
+  as dp + r_p(p - 1) and dq + r_q(q - 1) with 64-bit r_p and r_q, so each
+  ladder takes 64(h + 1) steps.
+* ``VERIFY``: the result s is raised to e mod n and compared with m. On a
+  mismatch the job ends with ``VERIFY_FAULT`` and nothing is written to the
+  output.
+
+m must be below n (``OPERAND_RANGE``). The job's cycle count and product
+counts depend only on the flags, ``bits``, the bit length of e and the
+memory and TRNG timing.
+
+Secret jobs
+~~~~~~~~~~~
+
+A ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job that passed decode, whatever its
+outcome, clears every arithmetic unit buffer and then the working half of the
+scratchpad (1,024 cycles) before its record is written. The clears run to
+their end whatever happens meanwhile (an abort, a bus error, a fault), and
+the record waits for them.
+
+Power control
+-------------
+
+The block has one clock gate per unit below the host, so every unit that has
+no work has its clock stopped. From 32 cycles after a completion record's
+write response, with no further job, every gated clock is off. ``test_en``
+holds every gate open.
+
+The Q-Channel lets the SoC power controller stop the block's clock.
+``qreqn`` is asynchronous and passes through a two-flop synchronizer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 64
+
+   * - State
+     - ``qacceptn``
+     - ``qdeny``
+     - Behaviour
+   * - Q_STOPPED
+     - 0
+     - 0
+     - The state after reset. No job starts and every gated clock is off.
+       With ``qreqn`` high the block moves to Q_EXIT.
+   * - Q_EXIT
+     - 0
+     - 0
+     - One cycle, then Q_RUN.
+   * - Q_RUN
+     - 1
+     - 0
+     - Normal operation. ``qreqn`` low moves the block to Q_REQUEST.
+   * - Q_REQUEST
+     - 1
+     - 0
+     - No new job starts. In the next cycle the block accepts (Q_STOPPED)
+       if it is quiet, and otherwise denies (Q_DENIED).
+   * - Q_DENIED
+     - 1
+     - 1
+     - Normal operation. With ``qreqn`` high the block returns to Q_RUN.
+
+The block is quiet when no job is open (from descriptor fetch to the
+record's write response), no DMA transaction is outstanding, no sweep runs
+(the reset sweep included) and ``psel`` is low. Doorbells and every other APB
+access work in Q_STOPPED while ``clk`` runs, and jobs wait until Q_RUN.
+``qactive`` is high while the block is not quiet, while an enabled ring has
+work, and while ``psel`` is high.
+
 Reset
 -----
 
 A reset of the block drops every job without a completion record, disables
 every ring, sets every ring register to its reset value (``PROD``, ``CONS``,
 the bases, ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` to 0, ``SIZE`` to 2,
-phase 1), empties every key slot and starts
-the reset sweep, which clears all four scratchpad banks in 1,024 cycles.
-Until the reset sweep ends, no descriptor is fetched (``STATUS.SWEEP`` is
-high). APB accesses work from the first cycle after reset.
+phase 1), ``ENTROPY_TIMEOUT`` to 0, empties every key slot, clears every
+arithmetic unit buffer and starts the reset sweep, which clears all four
+scratchpad banks in 1,024 cycles. The block leaves reset in Q_STOPPED, so
+the reset sweep starts once the block has passed Q_EXIT. Until the reset
+sweep ends, no descriptor is fetched (``STATUS.SWEEP`` is high) and
+``km_req`` is low. APB accesses work from the first cycle after reset.
 
 While ``rst_n`` is low, no port accepts or starts a transfer: ``pready``,
 ``km_req``, ``km_ready``, ``trng_ready``, ``m_axi_awvalid``,
 ``m_axi_arvalid``, ``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready``
-are low.
+are low, and ``qacceptn`` is low.
 
 AXI does not allow a transaction to be abandoned. The AXI port must therefore
 be reset together with the interconnect port it connects to, so that the
 subordinate drops every transaction in flight. An integrator who resets the
 block alone must first obtain a granted Q-Channel quiescence request, which
-guarantees that no AXI transaction is open. In this build the block never
-grants quiescence, so it must be reset together with its interconnect port.
+guarantees that no AXI transaction is open.
 
 With a synchronous reset a flop clears only at the first clock edge of the
 reset, so the AXI and APB valid and ready outputs listed above are also
-forced low by ``rst_n`` itself.
-
-Rules for parts not in this build
----------------------------------
-
-The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
-``ZEROIZE``), the key-manager and TRNG ports and the Q-Channel are not in this
-build. These rules already bind them:
-
-* A job that takes its exponent from a key slot always runs over all s
-  stored exponent words. Its descriptor must give ``ebits`` = 0, or decode
-  rejects it with ``BAD_SIZE``, so firmware cannot run the ladder over part
-  of a stored exponent.
-* A ``KEY_LOAD`` or ``ZEROIZE`` marks its slot empty before its first write.
-  A ``KEY_LOAD`` marks the slot full only after every load check has passed.
-  An abort of either finishes the sweep of that slot before the ``ABORTED``
-  record is written, so an aborted job never leaves a partial key in a slot
-  marked full.
-* ``RSA_CRT_PRIV`` accepts p and q in either order. The q-half result is
-  reduced modulo p before Garner's subtraction.
-* ``qactive`` is high while ``psel`` is high, and a quiescence request that
-  meets an APB transfer is denied. ``pready`` is low between transfers, so an
-  access made while the clock is stopped waits until the controller restarts
-  the clock and then completes.
+forced low by ``rst_n`` itself. Every clock gate is open while ``rst_n`` is
+low.

@@ -6,6 +6,8 @@ rtl/if/rpk_addinv_if.sv
 rtl/if/rpk_job_if.sv
 rtl/if/rpk_dma_if.sv
 rtl/if/rpk_sweep_if.sv
+rtl/if/rpk_key_if.sv
+rtl/if/rpk_pwr_if.sv
 rtl/wrap/rpk_ram_sp.sv
 rtl/wrap/rpk_rf_1r1w.sv
 rtl/wrap/rpk_clock_gate.sv

@@ -18,19 +18,20 @@ interface rpk_pair_if;
 
   // status
   logic             idle;  // no step, output pass or clear running
+  logic             clearing;  // a clear runs, which no abort cuts short
   logic [      1:0] busy;  // per instance, until its output pass ends
   logic [      1:0] product_done;  // pulse per finished product
 
   modport seq(
       output step, step_valid, stream_ready, abort, clear,
-      input step_ready, stream_valid, stream_data, idle, busy, product_done
+      input step_ready, stream_valid, stream_data, idle, clearing, busy, product_done
   );
   modport pair(
       input step, step_valid, stream_ready, abort, clear,
-      output step_ready, stream_valid, stream_data, idle, busy, product_done
+      output step_ready, stream_valid, stream_data, idle, clearing, busy, product_done
   );
   modport monitor(
       input step, step_valid, step_ready, stream_valid, stream_ready, stream_data, abort, clear,
-      input idle, busy, product_done
+      input idle, clearing, busy, product_done
   );
 endinterface

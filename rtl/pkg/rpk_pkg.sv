@@ -132,6 +132,42 @@ package rpk_pkg;
   // Key vault base; slot k starts at VaultBase + 256k.
   localparam logic [SpadAw-1:0] VaultBase = 12'h800;
   localparam int unsigned SlotWords = 256;
+  localparam int unsigned SlotAw = 8;  // word address inside a slot
+
+  // KEY SLOTS
+  typedef enum logic [1:0] {
+    KEY_NONE = 2'd0,
+    KEY_RSA  = 2'd1,
+    KEY_EXP  = 2'd2
+  } key_type_e;
+
+  localparam int unsigned KeyEbitsW = 7;  // bit length of an RSA e, 1 to 64
+  localparam int unsigned RsaMinWords = 2;
+
+  // Word 0 of every slot, written by KEY_LOAD after its checks pass.
+  typedef struct packed {
+    logic [24:0]          reserved3;
+    logic [KeyEbitsW-1:0] ebits;  // RSA: bit length of e
+    logic [8:0]           reserved2;
+    logic [LenW-1:0]      words;  // s of n or of the EXP modulus
+    logic [6:0]           reserved1;
+    logic                 prime;  // EXP: modulus is prime, BLIND allowed
+    logic [5:0]           reserved0;
+    key_type_e            kind;
+  } slot_header_t;
+
+  // Fields of a slot. An EXP slot uses KF_N for its modulus and KF_E for its
+  // s-word exponent.
+  typedef enum logic [2:0] {
+    KF_HEADER = 3'd0,
+    KF_N      = 3'd1,
+    KF_E      = 3'd2,
+    KF_P      = 3'd3,
+    KF_Q      = 3'd4,
+    KF_DP     = 3'd5,
+    KF_DQ     = 3'd6,
+    KF_QINV   = 3'd7
+  } key_field_e;
 
   // DECODED JOB
   typedef struct packed {
@@ -142,6 +178,7 @@ package rpk_pkg;
     logic [LenW-1:0]  words;  // s = ceil(bits / 64)
     logic [BitsW-1:0] ebits;
     logic [LenW-1:0]  ewords;  // ceil(ebits / 64)
+    logic [KeyEbitsW-1:0] key_ebits;  // RSA_CRT_PRIV: bit length of the slot's e
   } job_t;
 
   // DMA COMMANDS
@@ -200,7 +237,8 @@ package rpk_pkg;
     AI_R2    = 3'd3,  // dst = 2^m * R mod N with s = m * 2^j, m odd
     AI_INV   = 3'd4,  // dst = a^-1 mod N, flag = not invertible
     AI_N0    = 3'd5,  // n0' = -N^-1 mod 2^64
-    AI_CLEAR = 3'd6   // zero every buffer and n0'
+    AI_CLEAR = 3'd6,  // zero every buffer and n0', never cut short
+    AI_ADDP  = 3'd7   // dst = a + b without reduction, flag = carry out
   } ai_op_e;
 
   typedef struct packed {
@@ -222,11 +260,56 @@ package rpk_pkg;
     SWEEP_ALL  = 2'd2   // every slot
   } sweep_e;
 
+  // CLOCK GATES
+  typedef enum logic [2:0] {
+    GATE_DMA    = 3'd0,
+    GATE_SPAD   = 3'd1,
+    GATE_FILE   = 3'd2,  // pair control, operand file and modulus
+    GATE_MONT0  = 3'd3,
+    GATE_MONT1  = 3'd4,
+    GATE_ADDINV = 3'd5,
+    GATE_SEQ    = 3'd6
+  } gate_e;
+
+  localparam int unsigned NumGates = 7;
+
   // HELPERS
   function automatic logic [LenW-1:0] words_of_bits(logic [BitsW-1:0] nbits);
     logic [BitsW-1:0] rounded;
     rounded = nbits + BitsW'(63);
     return LenW'(rounded >> 6);
+  endfunction
+
+  // Words of p, q, dp, dq and qinv in an RSA slot of s words
+  function automatic logic [LenW-1:0] half_words(logic [LenW-1:0] words);
+    return LenW'((words + LenW'(1)) >> 1);
+  endfunction
+
+  // Offset of a field inside its slot
+  function automatic logic [SlotAw-1:0] key_field_offset(key_type_e kind, key_field_e field,
+                                                         logic [LenW-1:0] words);
+    logic [SlotAw-1:0] s;
+    logic [SlotAw-1:0] h;
+    s = SlotAw'(words);
+    h = SlotAw'(half_words(words));
+    unique case (field)
+      KF_N:    return SlotAw'(1);
+      KF_E:    return SlotAw'(1) + s;
+      KF_P:    return (kind == KEY_RSA) ? SlotAw'(2) + s : '0;
+      KF_Q:    return (kind == KEY_RSA) ? SlotAw'(2) + s + h : '0;
+      KF_DP:   return (kind == KEY_RSA) ? SlotAw'(2) + s + 2 * h : '0;
+      KF_DQ:   return (kind == KEY_RSA) ? SlotAw'(2) + s + 3 * h : '0;
+      KF_QINV: return (kind == KEY_RSA) ? SlotAw'(2) + s + 4 * h : '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Words of a KEY_LOAD stream
+  function automatic logic [SlotAw-1:0] key_stream_words(key_type_e kind, logic [LenW-1:0] words);
+    logic [SlotAw-1:0] s;
+    s = SlotAw'(words);
+    if (kind == KEY_RSA) return s + SlotAw'(1) + 5 * SlotAw'(half_words(words));
+    return 2 * s;
   endfunction
 
 endpackage

@@ -94,6 +94,8 @@ module rpk_top
   rpk_buf_if pair_buf ();
   rpk_addinv_if addinv_ctl ();
   rpk_buf_if addinv_buf ();
+  rpk_key_if key_ctl ();
+  rpk_pwr_if pwr_ctl ();
 
   // HOST INTERFACE AND SCHEDULER
   rpk_host u_host (
