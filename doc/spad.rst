@@ -38,9 +38,12 @@ Ports
    * - ``sweep``
      - none
      - sweep requests from the host, ``busy`` and ``boot_done``
+   * - ``key``
+     - none
+     - ``KEY_LOAD`` command from the host (``rpk_key_if``)
    * - ``km_req``, ``km_valid``, ``km_ready``, ``km_data``, ``km_last``
      - none
-     - key-manager stream into the vault, closed in this build
+     - key-manager stream into the vault
 
 Both word ports follow ``rpk_spad_if``. A request is taken in the cycle in
 which ``gnt`` is high, and ``gnt`` is combinational from ``req``, ``we``,
@@ -128,13 +131,98 @@ reset directly. The reset sweep clears them.
 Key-manager port
 ----------------
 
-``KEY_LOAD`` is not part of this build, so ``km_req`` and ``km_ready`` are
-held low and the stream inputs are ignored. Inside the unit, a vault write
-port (``key_write_valid``, ``key_write_addr``, ``key_write_data`` and
-``key_write_ready``) already reaches banks 2 and 3 below the sweep and above
-the sequencer. It takes a vault word address and is ready in the same cycle
-unless a sweep covers the bank. The stream protocol will drive it once
-``KEY_LOAD`` exists.
+A ``KEY_LOAD`` is started by the host with a one-cycle ``key.start`` that
+carries the slot, the kind (``KEY_RSA`` or ``KEY_EXP``), s (``key.words``)
+and the EXP prime flag. ``key.busy`` is high from the next cycle up to and
+including the cycle of the one-cycle ``key.done``, and ``key.ok`` and
+``key.ebits`` are valid with ``done``.
+
+``km_req`` is registered and rises in the cycle after the start. Words are
+taken in layout order in cycles with ``km_valid`` and ``km_ready`` high and
+land in the slot at word 1 + i for stream word i. Each taken word is held
+for one cycle in a staging register and then written through the vault
+write port (``key_write_valid``, ``key_write_addr``, ``key_write_data``,
+``key_write_ready``), which ranks below the sweep and above the sequencer
+on banks 2 and 3. ``km_ready`` is computed from flops and from
+``key.abort`` only:
+
+  ``km_ready = km_req && !key.abort && (staging register empty || its write is granted)``
+
+so a word is taken only when it has a place to go, and the port runs at one
+word per cycle. ``km_valid``, ``km_data`` and ``km_last`` go only into the
+staging register and the stream counters.
+
+We walk the layout with a field counter and a count of the words left in
+the field, so no comparison against the field offsets is needed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields in stream order
+     - Stream words
+   * - RSA
+     - n (s), e (1), p, q, dp, dq, qinv (h = ceil(s/2) each)
+     - s + 1 + 5h
+   * - EXP
+     - modulus (s), exponent (s)
+     - 2s
+
+The stream ends when its last expected word is taken, and ``km_req`` is low
+from the next cycle. A load then fails (``key.ok`` low) in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seen
+     - ``km_req``
+   * - ``km_last`` on a word before the last expected word (short stream)
+     - when the word is taken
+     - low from the next cycle
+   * - ``km_last`` low on the last expected word (long stream or missing
+       ``km_last``)
+     - when the word is taken
+     - low from the next cycle, no further word is taken
+   * - word 0 of n, p, q or the EXP modulus even, or the field's top word 0
+     - in the staging register, one cycle after the word is taken
+     - low one cycle later, so one more word may be taken
+   * - ``key.kind`` not RSA or EXP, s of 0 or above 64, or an RSA s below 2
+     - at the start
+     - never rises
+
+A failed load ends with ``done`` and ``ok`` low once the staging register
+is empty. Every word that was taken has then been written, the header is
+not, and the host sweeps the slot.
+
+When the whole stream passed, the port writes zeros over the rest of the
+slot, from word 2 + the stream length up to word 255, so that a shorter key
+never leaves words of an earlier, longer key behind it. It then writes the
+header at word 0 and pulses ``done`` with ``ok`` high. The tail takes at
+least 30 cycles (256 - 1 - 225 for an RSA key at s = 64).
+
+The header follows ``slot_header_t``. The prime bit is written only for an
+EXP key and the e bit length only for an RSA key, so both are 0 otherwise,
+and ``key.ebits`` is 0 after an EXP load.
+
+The bit length of e is found in two stages from the staging register,
+because a 64-bit priority encoder followed by the header multiplexer is too
+long for one 2.5 ns cycle. The first stage registers the top set bit and a
+nonzero flag of each 16-bit piece, and the second picks the top nonzero
+piece. e is followed by at least five more words, so the result is ready
+long before the header is written.
+
+An abort (``key.abort``, a level held by the host until ``done``) gates
+``km_ready`` and the vault write port at once, drops the staging register
+and gives ``done`` with ``ok`` low in the next cycle, with ``km_req`` low
+from that cycle on. A word staged in the abort cycle is never written. The
+tail and header writes stop the same way. ``key.abort`` has no effect while
+the port is idle or in its ``done`` cycle.
+
+While ``rst_n`` is low, ``km_req`` and ``km_ready`` are held low by
+``rst_n`` itself, and every port flop is reset, so a reset in mid-stream
+drops the load without ``done``. ``km_req`` is also masked until
+``sweep.boot_done``, so a load started during the reset sweep waits for it.
 
 Assertions
 ----------
@@ -152,7 +240,12 @@ Assertions
 * sweep requests only while idle and with a defined kind, ``busy`` held for
   exactly 1,024 or 128 cycles, ``boot_done`` rising at the end of the reset
   sweep and never falling,
-* ``km_req`` and ``km_ready`` low.
+* ``km_ready`` only with ``km_req``, ``km_req`` low in reset, before
+  ``boot_done``, outside a load and in the cycle after an abort,
+* ``key.start`` only while idle, ``busy`` high from the cycle after the start
+  up to ``done``, one ``done`` per start, and ``ok`` low after an abort,
+* key-port vault writes only on banks 2 and 3, only inside the slot of the
+  running load, and none in or after an abort cycle of that load.
 
 Unit testbench
 --------------
@@ -161,13 +254,36 @@ Unit testbench
 it on four seeds from random initial state, then once more with sequencer
 writes into the vault. The testbench keeps its own 4,096-word model and
 checks every returned word, the return cycle of every read and every grant
-decision against the arbitration rules. Each run goes through the reset
-sweep with requests waiting from the first cycle after reset, a full read
-back, random traffic on both ports, timed sweeps of every kind, random
-traffic with sweeps, a reset in mid-traffic and a reset during a sweep. Key
-words are written through the vault write port, which the testbench forces
-because nothing drives it yet, and every word on the DMA port is checked
-not to be a key word.
+decision against the arbitration rules. Each run goes through:
 
-The testbench does not cover the key-manager stream, which does not exist
-yet, or the ASAP7 macro mapping of ``rpk_ram_sp``.
+* the reset sweep with requests waiting from the first cycle after reset,
+  and a full read back,
+* good RSA and EXP loads at s = 2, 3, 16 and 64 (and EXP at s = 1),
+* a short stream, a long stream, a missing ``km_last``, an even word 0 and a
+  zero top word in each of n, p and q and in the EXP modulus, an abort and a
+  reset in mid-stream, each for RSA and EXP at a random size, and each
+  followed by a good load into the same slot,
+* random traffic on both ports with the vault filled by loads, timed sweeps
+  of every kind, random traffic with sweeps,
+* the load cases again with random traffic on both ports (the sequencer
+  stays out of the slot being loaded),
+* a reset in mid-traffic, a reset during a sweep, and a load started in the
+  first cycle after a reset.
+
+The key-manager model in the testbench sees ``km_req`` one cycle late, holds
+a word until it is taken, drops its stream when ``km_req`` falls, offers
+words in a random 20 to 100 percent of cycles and drives noise on
+``km_data`` and ``km_last`` while ``km_valid`` is low. Every load is checked
+for its outcome, for the number of words taken, for ``ebits`` against the
+bit length of the e word it sent, and by a read back of all 256 slot words
+through ``seq_port``. After a good load the slot must hold the header built
+by the testbench from the interface note, the stream and zeros above it.
+After a failed load it must hold the taken words and the old contents
+elsewhere, and after an abort the last taken word may hold either value.
+Failed and aborted loads are followed by a slot sweep, as the host does.
+Every word taken from the key manager is remembered, and any of them seen
+on the DMA read data fails the run.
+
+The testbench does not cover the ASAP7 macro mapping of ``rpk_ram_sp``, and
+it does not sweep the vault in the middle of a load, which the host never
+does.

@@ -25,6 +25,16 @@ module rpk_spad_checker
     input logic km_req,
     input logic km_ready,
 
+    input logic             key_start,
+    input logic [SlotW-1:0] key_slot,
+    input logic             key_abort,
+    input logic             key_busy,
+    input logic             key_done,
+    input logic             key_ok,
+
+    input logic             key_write_valid,
+    input logic [SlotW-1:0] key_write_slot,
+
     input logic [NumBanks-1:0] bank_ce,
     input logic [NumBanks-1:0] bank_we,
     input logic [NumBanks-1:0] sweep_banks,
@@ -70,9 +80,70 @@ module rpk_spad_checker
   a_gnt_after_boot :
   assert property (@(posedge clk) disable iff (!rst_n) (dma_gnt || seq_gnt) |-> sweep_boot_done);
 
-  // The key-manager port stays closed until KEY_LOAD exists.
-  a_km_closed :
-  assert property (@(posedge clk) !km_req && !km_ready);
+  // KEY-MANAGER STREAM
+  a_km_ready_req :
+  assert property (@(posedge clk) km_ready |-> km_req);
+  a_km_req_boot :
+  assert property (@(posedge clk) disable iff (!rst_n) km_req |-> sweep_boot_done);
+  a_km_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) km_req |-> key_busy && !key_done);
+  a_km_req_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) key_busy && key_abort |=> !km_req);
+  a_km_ready_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) key_busy && key_abort |-> !km_ready);
+  a_km_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({km_req, km_ready}));
+  a_key_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {key_start, key_busy, key_done, key_write_valid}
+  ));
+
+  // KEY LOADS
+  // One done per start, with busy high from the cycle after the start up to
+  // and including the done cycle.
+  logic             load_open_q;
+  logic             load_aborted_q;
+  logic [SlotW-1:0] load_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_open_q    <= 1'b0;
+      load_aborted_q <= 1'b0;
+      load_slot_q    <= '0;
+    end else begin
+      if (key_start && !key_busy) begin
+        load_open_q <= 1'b1;
+        load_slot_q <= key_slot;
+      end
+      if (load_open_q && key_abort) load_aborted_q <= 1'b1;
+      if (key_done) begin
+        load_open_q    <= 1'b0;
+        load_aborted_q <= 1'b0;
+      end
+    end
+  end
+
+  a_key_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) key_start |-> !key_busy);
+  a_key_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) key_busy == load_open_q);
+  a_key_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) key_done |-> load_open_q);
+  a_key_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) key_done |=> !key_done);
+  a_key_abort_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) key_done && load_aborted_q |-> !key_ok);
+
+  // Key-port writes stay inside the commanded slot and stop with an abort.
+  a_key_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (key_hit & VaultBanks) != '0 |-> load_open_q
+      && key_write_slot == load_slot_q);
+  a_key_write_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_write_valid |-> !key_abort && !load_aborted_q);
+  a_key_write_vault :
+  assert property (@(posedge clk) disable iff (!rst_n) (key_hit & ~VaultBanks) == '0);
 
   // READ LATENCY
   // Tracked with flops that clear in reset, because a read granted just
@@ -178,6 +249,14 @@ bind rpk_spad rpk_spad_checker u_spad_checker (
     .sweep_boot_done(sweep.boot_done),
     .km_req         (km_req),
     .km_ready       (km_ready),
+    .key_start      (key.start),
+    .key_slot       (key.slot),
+    .key_abort      (key.abort),
+    .key_busy       (key.busy),
+    .key_done       (key.done),
+    .key_ok         (key.ok),
+    .key_write_valid(key_write_valid),
+    .key_write_slot (key_write_addr[HalfAw-1-:SlotW]),
     .bank_ce        (bank_ce),
     .bank_we        (bank_we),
     .sweep_banks    (sweep_banks),

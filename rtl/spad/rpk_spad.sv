@@ -8,6 +8,7 @@ module rpk_spad
     rpk_spad_if.responder dma_port,
     rpk_spad_if.responder seq_port,
     rpk_sweep_if.spad     sweep,
+    rpk_key_if.spad       key,
 
     output logic             km_req,
     input  logic             km_valid,
@@ -116,23 +117,264 @@ module rpk_spad
   assign sweep.boot_done = boot_done_q;
 
   // KEY MANAGER PORT
-  // KEY_LOAD is not part of this build, so the port never asks for a stream
-  // and the vault write port below stays idle.
-  logic              key_write_valid;
-  logic [HalfAw-1:0] key_write_addr;  // word address inside the vault
-  logic [ WordW-1:0] key_write_data;
-  logic              key_write_ready;
+  typedef enum logic [2:0] {
+    KEY_IDLE,
+    KEY_STREAM,
+    KEY_TAIL,
+    KEY_HEADER,
+    KEY_DONE
+  } key_state_e;
 
-  assign km_req          = 1'b0;
-  assign km_ready        = 1'b0;
-  assign key_write_valid = 1'b0;
-  assign key_write_addr  = '0;
-  assign key_write_data  = '0;
+  localparam logic [SlotAw-1:0] SlotLastWord = '1;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // stream inputs wait for KEY_LOAD
-  logic key_stream_unused;
-  assign key_stream_unused = km_valid ^ km_last ^ (^km_data) ^ key_write_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      key_write_valid;
+  logic         [HalfAw-1:0] key_write_addr;  // word address inside the vault
+  logic         [ WordW-1:0] key_write_data;
+  logic                      key_write_ready;
+
+  key_state_e                key_state_q;
+  logic         [ SlotW-1:0] key_slot_q;
+  key_type_e                 key_kind_q;
+  logic         [  LenW-1:0] key_words_q;
+  logic                      key_prime_q;
+  logic                      key_fail_q;
+  logic                      key_ok_q;
+  logic                      km_req_q;
+  key_field_e                field_q;
+  logic         [  LenW-1:0] field_left_q;  // words of the field still to come
+  logic                      field_first_q;
+  logic         [SlotAw-1:0] key_offset_q;  // slot word of the next word taken or cleared
+  logic                      stage_valid_q;
+  logic         [SlotAw-1:0] stage_offset_q;
+  logic         [ WordW-1:0] stage_data_q;
+  logic                      stage_odd_q;  // word 0 of n, p, q or the EXP modulus
+  logic                      stage_top_q;  // top word of n, p, q or the EXP modulus
+  logic                      stage_e_q;
+
+  logic                      key_params_ok;
+  logic                      key_abort;
+  logic                      take;
+  logic                      field_checked;
+  logic                      field_end;
+  logic                      stream_end;
+  key_field_e                field_next;
+  logic         [  LenW-1:0] field_next_length;
+  logic                      stage_odd_fail;
+  logic                      stage_top_fail;
+  logic                      stage_write;
+  logic                      key_write_done;
+  slot_header_t              header;
+
+  // A load must name a slot type and a size that has a layout.
+  assign key_params_ok = (key.kind == KEY_RSA && key.words >= LenW'(RsaMinWords)
+      && key.words <= LenW'(MaxWords)) || (key.kind == KEY_EXP && key.words != '0
+      && key.words <= LenW'(MaxWords));
+
+  assign key_abort = key.abort && key_state_q != KEY_IDLE && key_state_q != KEY_DONE;
+
+  // Stream outputs
+  assign km_req = rst_n && km_req_q && boot_done_q;
+  assign km_ready = km_req && !key.abort && (!stage_valid_q || key_write_ready);
+  assign take = km_valid && km_ready;
+
+  // Field walk
+  always_comb begin
+    field_next = key_field_e'(field_q + 3'd1);
+    if (key_kind_q == KEY_EXP && field_q == KF_E) field_next = KF_HEADER;
+    unique case (field_next)
+      KF_N:    field_next_length = key_words_q;
+      KF_E:    field_next_length = key_kind_q == KEY_RSA ? LenW'(1) : key_words_q;
+      default: field_next_length = half_words(key_words_q);
+    endcase
+  end
+
+  assign field_checked = field_q == KF_N
+      || (key_kind_q == KEY_RSA && (field_q == KF_P || field_q == KF_Q));
+  assign field_end = field_left_q == LenW'(1);
+  assign stream_end = field_end && field_next == KF_HEADER;
+
+  // Load checks on the staged word
+  assign stage_odd_fail = stage_valid_q && stage_odd_q && !stage_data_q[0];
+  assign stage_top_fail = stage_valid_q && stage_top_q && stage_data_q == '0;
+
+  // E BIT LENGTH
+  // Two stages: the top set bit of each 16-bit piece, then the top nonzero
+  // piece.
+  localparam int unsigned PieceW = 16;
+  localparam int unsigned NumPieces = WordW / PieceW;
+
+  logic                                     piece_valid_q;
+  logic [NumPieces-1:0]                     piece_nonzero_q;
+  logic [NumPieces-1:0][$clog2(PieceW)-1:0] piece_top_q;
+  logic [KeyEbitsW-1:0]                     ebits_q;
+  logic [NumPieces-1:0]                     piece_nonzero;
+  logic [NumPieces-1:0][$clog2(PieceW)-1:0] piece_top;
+  logic [KeyEbitsW-1:0]                     ebits_next;
+
+  always_comb begin
+    for (int p = 0; p < NumPieces; p++) begin
+      piece_nonzero[p] = stage_data_q[p*PieceW+:PieceW] != '0;
+      piece_top[p]     = '0;
+      for (int i = 0; i < PieceW; i++) begin
+        if (stage_data_q[p*PieceW+i]) piece_top[p] = ($clog2(PieceW))'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    ebits_next = '0;
+    for (int p = 0; p < NumPieces; p++) begin
+      if (piece_nonzero_q[p])
+        ebits_next = KeyEbitsW'(p * PieceW) + KeyEbitsW'(piece_top_q[p]) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      piece_valid_q   <= 1'b0;
+      piece_nonzero_q <= '0;
+      piece_top_q     <= '0;
+      ebits_q         <= '0;
+    end else begin
+      piece_valid_q <= stage_valid_q && stage_e_q && key_state_q == KEY_STREAM;
+      if (stage_valid_q && stage_e_q) begin
+        piece_nonzero_q <= piece_nonzero;
+        piece_top_q     <= piece_top;
+      end
+      if (piece_valid_q) ebits_q <= ebits_next;
+      if (key_state_q == KEY_IDLE && key.start) ebits_q <= '0;
+    end
+  end
+
+  // Vault writes
+  always_comb begin
+    header          = '0;
+    header.kind     = key_kind_q;
+    header.prime    = key_kind_q == KEY_EXP && key_prime_q;
+    header.words    = key_words_q;
+    header.ebits    = key_kind_q == KEY_RSA ? ebits_q : '0;
+
+    key_write_valid = 1'b0;
+    key_write_addr  = {key_slot_q, key_offset_q};
+    key_write_data  = '0;
+    unique case (key_state_q)
+      KEY_STREAM: begin
+        key_write_valid = stage_valid_q;
+        key_write_addr  = {key_slot_q, stage_offset_q};
+        key_write_data  = stage_data_q;
+      end
+      KEY_TAIL: key_write_valid = 1'b1;
+      KEY_HEADER: begin
+        key_write_valid = 1'b1;
+        key_write_addr  = {key_slot_q, SlotAw'(0)};
+        key_write_data  = header;
+      end
+      default:  ;
+    endcase
+    if (key.abort) key_write_valid = 1'b0;
+  end
+
+  assign stage_write    = key_state_q == KEY_STREAM && key_write_ready;
+  assign key_write_done = key_write_valid && key_write_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_state_q    <= KEY_IDLE;
+      key_slot_q     <= '0;
+      key_kind_q     <= KEY_NONE;
+      key_words_q    <= '0;
+      key_prime_q    <= 1'b0;
+      key_fail_q     <= 1'b0;
+      key_ok_q       <= 1'b0;
+      km_req_q       <= 1'b0;
+      field_q        <= KF_HEADER;
+      field_left_q   <= '0;
+      field_first_q  <= 1'b0;
+      key_offset_q   <= '0;
+      stage_valid_q  <= 1'b0;
+      stage_offset_q <= '0;
+      stage_odd_q    <= 1'b0;
+      stage_top_q    <= 1'b0;
+      stage_e_q      <= 1'b0;
+    end else begin
+      // Staging register
+      if (stage_write) stage_valid_q <= 1'b0;
+      if (take) begin
+        stage_valid_q  <= 1'b1;
+        stage_offset_q <= key_offset_q;
+        stage_odd_q    <= field_checked && field_first_q;
+        stage_top_q    <= field_checked && field_end;
+        stage_e_q      <= key_kind_q == KEY_RSA && field_q == KF_E;
+        key_offset_q   <= key_offset_q + SlotAw'(1);
+        field_first_q  <= field_end;
+        field_left_q   <= field_left_q - LenW'(1);
+        if (field_end) begin
+          field_q      <= field_next;
+          field_left_q <= field_next_length;
+        end
+        if (km_last != stream_end) key_fail_q <= 1'b1;
+        if (km_last || stream_end) km_req_q <= 1'b0;
+      end
+      if (stage_odd_fail || stage_top_fail) begin
+        key_fail_q <= 1'b1;
+        km_req_q   <= 1'b0;
+      end
+
+      unique case (key_state_q)
+        KEY_IDLE: begin
+          if (key.start) begin
+            key_state_q   <= KEY_STREAM;
+            key_slot_q    <= key.slot;
+            key_kind_q    <= key.kind;
+            key_words_q   <= key.words;
+            key_prime_q   <= key.prime;
+            key_fail_q    <= !key_params_ok;
+            key_ok_q      <= 1'b0;
+            km_req_q      <= key_params_ok;
+            field_q       <= KF_N;
+            field_left_q  <= key.words;
+            field_first_q <= 1'b1;
+            key_offset_q  <= SlotAw'(1);
+          end
+        end
+        KEY_STREAM: begin
+          if (!km_req_q && !stage_valid_q) key_state_q <= key_fail_q ? KEY_DONE : KEY_TAIL;
+        end
+        // Zeros go over the rest of the slot, so that no word of an earlier
+        // key is left above a shorter one.
+        KEY_TAIL: begin
+          if (key_write_done) begin
+            key_offset_q <= key_offset_q + SlotAw'(1);
+            if (key_offset_q == SlotLastWord) key_state_q <= KEY_HEADER;
+          end
+        end
+        KEY_HEADER: begin
+          if (key_write_done) begin
+            key_state_q <= KEY_DONE;
+            key_ok_q    <= 1'b1;
+          end
+        end
+        KEY_DONE: key_state_q <= KEY_IDLE;
+        default:  key_state_q <= KEY_IDLE;
+      endcase
+
+      if (key_abort) begin
+        key_state_q   <= KEY_DONE;
+        key_ok_q      <= 1'b0;
+        km_req_q      <= 1'b0;
+        stage_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) stage_data_q <= km_data;
+  end
+
+  assign key.busy  = key_state_q != KEY_IDLE;
+  assign key.done  = key_state_q == KEY_DONE;
+  assign key.ok    = key_ok_q;
+  assign key.ebits = ebits_q;
 
   // REQUEST DECODE
   logic [BankSelW-1:0] seq_bank;

@@ -167,6 +167,7 @@ module rpk_top
       .dma_port(dma_spad.responder),
       .seq_port(seq_spad.responder),
       .sweep   (sweep.spad),
+      .key     (key_ctl.spad),
       .km_req  (km_req),
       .km_valid(km_valid),
       .km_ready(km_ready),

@@ -6,6 +6,7 @@ SEEDS ?= 1 2 3 4
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/if/rpk_spad_if.sv \
        $(ROOT)/rtl/if/rpk_sweep_if.sv \
+       $(ROOT)/rtl/if/rpk_key_if.sv \
        $(ROOT)/rtl/wrap/rpk_ram_sp.sv \
        $(ROOT)/rtl/spad/rpk_spad.sv
 DV  := $(ROOT)/dv/checkers/rpk_spad_checker.sv \
@@ -40,5 +41,5 @@ test: $(TB_BIN)
 
 # The shared package holds parameters that this unit does not use.
 lint:
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM --timing --top-module rpk_spad_tb $(RTL) $(DV)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --timing --top-module rpk_spad_tb $(ROOT)/rtl/rpk.vlt $(RTL) $(DV)
 	slang --top rpk_spad_tb $(RTL) $(DV)

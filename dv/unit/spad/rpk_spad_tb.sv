@@ -6,7 +6,8 @@ module rpk_spad_tb;
   localparam int unsigned HalfWords = 1 << HalfAw;
   localparam int unsigned FullSweep = 1024;
   localparam int unsigned SlotSweep = 128;
-  localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned Watchdog = 1_000_000;
+  localparam int unsigned LoadWatchdog = 20_000;  // cycles from start to done of one load
 
   /* verilator lint_off PROCASSINIT */  // the clock starts low at time 0
   logic clk = 1'b0;
@@ -18,6 +19,7 @@ module rpk_spad_tb;
   rpk_spad_if #(.Aw(HalfAw)) dma_port ();
   rpk_spad_if #(.Aw(SpadAw)) seq_port ();
   rpk_sweep_if sweep ();
+  rpk_key_if key ();
 
   logic             km_req;
   logic             km_ready;
@@ -31,6 +33,7 @@ module rpk_spad_tb;
       .dma_port(dma_port.responder),
       .seq_port(seq_port.responder),
       .sweep   (sweep.spad),
+      .key     (key.spad),
       .km_req  (km_req),
       .km_valid(km_valid),
       .km_ready(km_ready),
@@ -41,21 +44,23 @@ module rpk_spad_tb;
   // DRIVE AND SAMPLE
   /* verilator lint_off UNUSEDSIGNAL */  // clocking-block signals look unused to Verilator
   /* verilator lint_off UNDRIVEN */  // and clocking-block samples look undriven
-  logic                dma_req;
-  logic                dma_we;
-  logic   [HalfAw-1:0] dma_addr;
-  logic   [ WordW-1:0] dma_wdata;
-  logic                seq_req;
-  logic                seq_we;
-  logic   [SpadAw-1:0] seq_addr;
-  logic   [ WordW-1:0] seq_wdata;
-  logic                sweep_req;
-  sweep_e              sweep_kind;
-  logic   [ SlotW-1:0] sweep_slot;
-  logic                key_valid;
-  logic   [HalfAw-1:0] key_addr;
-  logic   [ WordW-1:0] key_data;
-  logic                key_ready;
+  logic                   dma_req;
+  logic                   dma_we;
+  logic      [HalfAw-1:0] dma_addr;
+  logic      [ WordW-1:0] dma_wdata;
+  logic                   seq_req;
+  logic                   seq_we;
+  logic      [SpadAw-1:0] seq_addr;
+  logic      [ WordW-1:0] seq_wdata;
+  logic                   sweep_req;
+  sweep_e                 sweep_kind;
+  logic      [ SlotW-1:0] sweep_slot;
+  logic                   key_start;
+  logic      [ SlotW-1:0] key_slot;
+  key_type_e              key_kind;
+  logic      [  LenW-1:0] key_words;
+  logic                   key_prime;
+  logic                   key_abort;
 
   assign dma_port.req   = dma_req;
   assign dma_port.we    = dma_we;
@@ -68,13 +73,12 @@ module rpk_spad_tb;
   assign sweep.req      = sweep_req;
   assign sweep.kind     = sweep_kind;
   assign sweep.slot     = sweep_slot;
-  assign key_ready      = u_dut.key_write_ready;
-
-  initial begin
-    force u_dut.key_write_valid = key_valid;
-    force u_dut.key_write_addr = key_addr;
-    force u_dut.key_write_data = key_data;
-  end
+  assign key.start      = key_start;
+  assign key.slot       = key_slot;
+  assign key.kind       = key_kind;
+  assign key.words      = key_words;
+  assign key.prime      = key_prime;
+  assign key.abort      = key_abort;
 
   clocking cb @(posedge clk);
     default input #1step output #1;
@@ -82,12 +86,13 @@ module rpk_spad_tb;
     output dma_req, dma_we, dma_addr, dma_wdata;
     output seq_req, seq_we, seq_addr, seq_wdata;
     output sweep_req, sweep_kind, sweep_slot;
-    output key_valid, key_addr, key_data;
-    input key_ready;
+    output key_start, key_slot, key_kind, key_words, key_prime, key_abort;
+    output km_valid, km_data, km_last;
     input dma_gnt = dma_port.gnt, dma_rvalid = dma_port.rvalid, dma_rdata = dma_port.rdata;
     input seq_gnt = seq_port.gnt, seq_rvalid = seq_port.rvalid, seq_rdata = seq_port.rdata;
     input sweep_busy = sweep.busy, sweep_boot_done = sweep.boot_done;
     input km_req, km_ready;
+    input key_busy = key.busy, key_done = key.done, key_ok = key.ok, key_ebits = key.ebits;
   endclocking
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,31 +108,76 @@ module rpk_spad_tb;
     longint unsigned  due;
     int unsigned      addr;
     logic [WordW-1:0] data;
+    bit               has_alt;  // a second value is also accepted
+    logic [WordW-1:0] alt;
   } expect_t;
 
-  // MODEL
-  logic            [WordW-1:0] model                [SpadWords];
-  expect_t                     dma_expect           [        $];
-  expect_t                     seq_expect           [        $];
-  access_t                     dma_now;
-  access_t                     seq_now;
-  bit                          sweep_now;
-  bit                          key_now;
-  int unsigned                 key_addr_now;
-  logic            [WordW-1:0] key_data_now;
-  sweep_e                      sweep_kind_now;
-  int unsigned                 sweep_slot_now;
-  longint unsigned             cycle;
-  int unsigned                 errors;
-  int unsigned                 dma_reads;
-  int unsigned                 seq_reads;
-  int unsigned                 dma_writes;
-  int unsigned                 seq_writes;
-  int unsigned                 dma_refused;
-  int unsigned                 seq_refused;
-  int unsigned                 vault_writes_dropped;
+  typedef struct {
+    int unsigned slot;
+    key_type_e   kind;
+    int unsigned words;
+    bit          prime;
+  } load_t;
 
-  localparam logic [15:0] KeyTag = 16'hc0de;  // top bits of every planted key word
+  typedef enum {
+    LOAD_GOOD,
+    LOAD_SHORT,
+    LOAD_LONG,
+    LOAD_NO_LAST,
+    LOAD_EVEN,
+    LOAD_TOP_ZERO,
+    LOAD_ABORT,
+    LOAD_RESET
+  } load_case_e;
+
+  // MODEL
+  logic [WordW-1:0] model[SpadWords];
+  logic [WordW-1:0] model_alt[int unsigned];
+  expect_t dma_expect[$];
+  expect_t seq_expect[$];
+  access_t dma_now;
+  access_t seq_now;
+  bit sweep_now;
+  sweep_e sweep_kind_now;
+  int unsigned sweep_slot_now;
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned dma_reads;
+  int unsigned seq_reads;
+  int unsigned dma_writes;
+  int unsigned seq_writes;
+  int unsigned dma_refused;
+  int unsigned seq_refused;
+  int unsigned vault_writes_dropped;
+  int unsigned loads_run;
+  int unsigned loads_ok;
+
+  // KEY-MANAGER MODEL
+  // A word stays on the port until it is taken or km_req falls, and the tail
+  // of the stream is dropped when km_req falls.
+  logic [WordW-1:0] km_stream[$];
+  int km_last_at;  // stream index that carries km_last, or -1
+  int unsigned km_offered;
+  int unsigned km_rate;  // percent of cycles that may offer a word
+  bit km_offer;
+  logic [WordW-1:0] km_offer_data;
+  bit km_offer_last;
+  bit km_req_seen;
+  logic [WordW-1:0] km_taken[$];
+  bit key_word_seen[logic [WordW-1:0]];
+
+  // LOAD IN FLIGHT
+  load_t load_now;
+  bit load_start_now;
+  bit load_abort_now;
+  bit load_active;
+  bit load_done;
+  bit load_ok;
+  logic [KeyEbitsW-1:0] load_ebits;
+  int unsigned load_stream_words;  // expected stream length
+  int unsigned load_limit;  // most words the port may take
+  bit abort_prev;
+  bit stream_end_prev;
 
   function automatic void fail(string what);
     errors++;
@@ -138,20 +188,29 @@ module rpk_spad_tb;
     for (int unsigned a = first; a < first + count; a++) model[a] = '0;
   endfunction
 
+  function automatic int unsigned slot_base(int unsigned slot);
+    return HalfWords + slot * SlotWords;
+  endfunction
+
   // A sweep request in cycle t lands after the grants of cycle t.
   function automatic void apply_sweep(sweep_e kind, int unsigned slot);
     case (kind)
       SWEEP_WORK: clear_model(0, HalfWords);
-      SWEEP_SLOT: clear_model(HalfWords + slot * SlotWords, SlotWords);
+      SWEEP_SLOT: clear_model(slot_base(slot), SlotWords);
       default:    clear_model(HalfWords, HalfWords);
     endcase
+  endfunction
+
+  function automatic expect_t expect_read(int unsigned addr);
+    expect_t e;
+    e = '{cycle + longint'(PortReadLat), addr, model[addr], model_alt.exists(addr), '0};
+    if (e.has_alt) e.alt = model_alt[addr];
+    return e;
   endfunction
 
   // Checks the cycle that has just ended against the model.
   task automatic observe();
     bit same_bank;
-
-    if (cb.km_req || cb.km_ready) fail("key-manager port open");
 
     // Read data
     // Before the first reset edge the read pipeline holds random state.
@@ -162,22 +221,24 @@ module rpk_spad_tb;
         if (e.due != cycle) fail($sformatf("DMA read of %0d returned late or early", e.addr));
         if (cb.dma_rdata !== e.data)
           fail($sformatf("DMA read %0d: got %h, expected %h", e.addr, cb.dma_rdata, e.data));
-        if (cb.dma_rdata[WordW-1-:16] == KeyTag) fail("key word on the DMA port");
       end
     end else if (dma_expect.size() != 0 && dma_expect[0].due <= cycle) fail("DMA rvalid missing");
+    if (cycle > 1 && cb.dma_rdata != '0 && key_word_seen.exists(cb.dma_rdata))
+      fail($sformatf("key word %h on the DMA port", cb.dma_rdata));
 
     if (cycle > 1 && cb.seq_rvalid) begin
       if (seq_expect.size() == 0) fail("sequencer rvalid with no read");
       else begin
         expect_t e = seq_expect.pop_front();
         if (e.due != cycle) fail($sformatf("sequencer read of %0d returned late or early", e.addr));
-        if (cb.seq_rdata !== e.data)
+        if (cb.seq_rdata !== e.data && !(e.has_alt && cb.seq_rdata === e.alt))
           fail($sformatf("sequencer read %0d: got %h, expected %h", e.addr, cb.seq_rdata, e.data));
       end
     end else if (seq_expect.size() != 0 && seq_expect[0].due <= cycle)
       fail("sequencer rvalid missing");
 
     // Grants
+    // Key writes rank above the sequencer on the vault banks.
     if (cb.dma_gnt && !dma_now.req) fail("DMA grant without request");
     if (cb.seq_gnt && !seq_now.req) fail("sequencer grant without request");
     same_bank = dma_now.req && seq_now.req && seq_now.addr < HalfWords
@@ -186,7 +247,8 @@ module rpk_spad_tb;
     if (cb.sweep_busy && (cb.dma_gnt || cb.seq_gnt)) begin
       if (!cb.sweep_boot_done) fail("grant during the reset sweep");
     end
-    if (!cb.sweep_busy && seq_now.req && !cb.seq_gnt) fail("sequencer refused with no sweep");
+    if (!cb.sweep_busy && seq_now.req && !cb.seq_gnt && !(cb.key_busy && seq_now.addr >= HalfWords))
+      fail("sequencer refused with no sweep and no key load");
     if (!cb.sweep_busy && dma_now.req && !same_bank && !cb.dma_gnt)
       fail("DMA refused with no sweep and no conflict");
 
@@ -196,11 +258,11 @@ module rpk_spad_tb;
     // Reads see the model before this cycle's writes; grants never put a
     // read and a write on one bank in one cycle.
     if (cb.seq_gnt && !seq_now.we) begin
-      seq_expect.push_back('{cycle + longint'(PortReadLat), seq_now.addr, model[seq_now.addr]});
+      seq_expect.push_back(expect_read(seq_now.addr));
       seq_reads++;
     end
     if (cb.dma_gnt && !dma_now.we) begin
-      dma_expect.push_back('{cycle + longint'(PortReadLat), dma_now.addr, model[dma_now.addr]});
+      dma_expect.push_back(expect_read(dma_now.addr));
       dma_reads++;
     end
     if (cb.seq_gnt && seq_now.we) begin
@@ -214,13 +276,48 @@ module rpk_spad_tb;
       dma_writes++;
     end
 
-    if (key_now && cb.key_ready) model[HalfWords+key_addr_now] = key_data_now;
-    if (key_now && !cb.key_ready && !cb.sweep_busy) fail("key write refused with no sweep");
-    if (!key_now && cb.key_ready) fail("key write ready with no key word");
-
     if (sweep_now) begin
       if (cb.sweep_busy) fail("sweep requested while busy");
       else apply_sweep(sweep_kind_now, sweep_slot_now);
+    end
+
+    // Key-manager port
+    if (cb.km_ready && !cb.km_req) fail("km_ready without km_req");
+    if (cb.km_req && !cb.sweep_boot_done) fail("km_req before the reset sweep has ended");
+    if (cb.km_req && !load_active) fail("km_req with no load running");
+    if (cb.km_req && abort_prev) fail("km_req high in the cycle after an abort");
+    if (cb.km_req && stream_end_prev) fail("km_req high after the end of the stream");
+    stream_end_prev = 1'b0;
+    if (km_offer && cb.km_ready) begin
+      if (load_abort_now) fail("word taken in an abort cycle");
+      if (km_taken.size() >= load_limit) fail("word taken past the end of the stream");
+      km_taken.push_back(km_offer_data);
+      if (km_offer_data != '0) key_word_seen[km_offer_data] = 1'b1;
+      stream_end_prev = km_offer_last || km_taken.size() == load_stream_words;
+      km_offer = 1'b0;
+    end
+    if (km_req_seen && !cb.km_req) begin
+      km_stream.delete();
+      km_offer = 1'b0;
+    end
+    km_req_seen = cb.km_req;
+    abort_prev  = load_abort_now;
+
+    // Load handshake
+    // Before the first reset edge the key port holds random state.
+    if (cycle > 1) begin
+      if (cb.key_done) begin
+        if (!load_active) fail("done with no load running");
+        if (!cb.key_busy) fail("done with busy low");
+        load_done   = 1'b1;
+        load_ok     = cb.key_ok;
+        load_ebits  = cb.key_ebits;
+        load_active = 1'b0;
+      end else if (load_active && !cb.key_busy) fail("busy low during a load");
+      if (load_start_now) begin
+        if (cb.key_busy) fail("busy high in the start cycle");
+        load_active = 1'b1;
+      end else if (!load_active && !cb.key_done && cb.key_busy) fail("busy with no load running");
     end
   endtask
 
@@ -232,8 +329,6 @@ module rpk_spad_tb;
     sweep_now = sweep_next;
     sweep_kind_now = kind;
     sweep_slot_now = slot;
-    key_now = 1'b0;
-    cb.key_valid <= 1'b0;
     cb.dma_req <= dma_next.req;
     cb.dma_we <= dma_next.we;
     cb.dma_addr <= HalfAw'(dma_next.addr);
@@ -245,6 +340,25 @@ module rpk_spad_tb;
     cb.sweep_req <= sweep_next;
     cb.sweep_kind <= kind;
     cb.sweep_slot <= SlotW'(slot);
+
+    cb.key_start <= load_start_now;
+    cb.key_slot <= SlotW'(load_now.slot);
+    cb.key_kind <= load_now.kind;
+    cb.key_words <= LenW'(load_now.words);
+    cb.key_prime <= load_now.prime;
+    cb.key_abort <= load_abort_now;
+
+    // The model sees km_req one cycle late, as a registered key manager does.
+    if (!km_offer && km_req_seen && km_stream.size() != 0 && $urandom_range(99) < km_rate) begin
+      km_offer_data = km_stream.pop_front();
+      km_offer_last = int'(km_offered) == km_last_at;
+      km_offered++;
+      km_offer = 1'b1;
+    end
+    // Data and km_last carry noise while km_valid is low.
+    cb.km_valid <= km_offer;
+    cb.km_data  <= km_offer ? km_offer_data : {$urandom(), $urandom()};
+    cb.km_last  <= km_offer ? km_offer_last : 1'($urandom_range(1));
   endtask
 
   task automatic step(access_t dma_next, access_t seq_next, bit sweep_next = 1'b0,
@@ -262,28 +376,6 @@ module rpk_spad_tb;
     return a;
   endfunction
 
-  // Key words enter through the vault write port, which is forced from here
-  // because KEY_LOAD does not drive it yet.
-  task automatic plant_keys(int unsigned seed);
-    for (int unsigned a = 0; a < HalfWords; a++) begin
-      logic [WordW-1:0] word;
-      word = {KeyTag, 16'(a), 32'(seed) * 32'h9e37_79b1 + 32'(a)};
-      do begin
-        drive(idle(), idle(), 1'b0, SWEEP_WORK, 0);
-        key_now = 1'b1;
-        key_addr_now = a;
-        key_data_now = word;
-        cb.key_valid <= 1'b1;
-        cb.key_addr  <= HalfAw'(a);
-        cb.key_data  <= word;
-        @(cb);
-        cycle++;
-        if (cycle > longint'(Watchdog)) $fatal(1, "spad_tb: watchdog expired at cycle %0d", cycle);
-        observe();
-      end while (!cb.key_ready);
-    end
-  endtask
-
   function automatic access_t random_access(int unsigned space, int unsigned percent_busy,
                                             bit allow_vault_write);
     access_t a;
@@ -296,22 +388,35 @@ module rpk_spad_tb;
     return a;
   endfunction
 
+  // Sequencer traffic that stays out of one slot, for use during a load.
+  function automatic access_t random_access_outside(int unsigned slot, int unsigned percent_busy);
+    access_t a;
+    a = random_access(SpadWords, percent_busy, 1'b0);
+    if (a.addr >= slot_base(slot) && a.addr < slot_base(slot) + SlotWords) a.addr -= HalfWords;
+    return a;
+  endfunction
+
   // Runs until every read has returned.
   task automatic drain();
     while (dma_expect.size() != 0 || seq_expect.size() != 0) step(idle(), idle());
   endtask
 
   // Reads granted before the reset never return, except one whose rvalid
-  // falls in the first reset cycle.
+  // falls in the first reset cycle. A load in flight ends without done.
   task automatic apply_reset(int unsigned length);
     cb.rst_n <= 1'b0;
+    load_start_now = 1'b0;
+    load_abort_now = 1'b0;
     for (int unsigned i = 0; i < length; i++) begin
       step(idle(), idle());
       if (cb.dma_gnt || cb.seq_gnt) fail("grant in reset");
+      if (cb.km_req || cb.km_ready) fail("key-manager port open in reset");
       dma_expect.delete();
       seq_expect.delete();
+      load_active = 1'b0;
     end
     clear_model(0, SpadWords);
+    model_alt.delete();
     cb.rst_n <= 1'b1;
   endtask
 
@@ -358,6 +463,15 @@ module rpk_spad_tb;
     drain();
   endtask
 
+  task automatic read_slot(int unsigned slot);
+    for (int unsigned a = slot_base(slot); a < slot_base(slot) + SlotWords; a++) begin
+      access_t rd;
+      rd = '{req: 1'b1, we: 1'b0, addr: a, wdata: '0};
+      do step(idle(), rd); while (!cb.seq_gnt);
+    end
+    drain();
+  endtask
+
   task automatic random_traffic(int unsigned cycles, int unsigned percent_busy, bit with_sweeps,
                                 bit allow_vault_write);
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -392,6 +506,290 @@ module rpk_spad_tb;
       fail($sformatf("sweep %s took %0d cycles, expected %0d", kind.name(), busy_cycles, expected));
   endtask
 
+  // KEYS
+  // Field lengths and checks follow the slot layout: RSA n (s), e (1), p, q,
+  // dp, dq and qinv (h each), EXP modulus and exponent (s each).
+  function automatic int unsigned half_of(int unsigned words);
+    return (words + 1) / 2;
+  endfunction
+
+  function automatic int unsigned field_count(key_type_e kind);
+    return kind == KEY_RSA ? 7 : 2;
+  endfunction
+
+  function automatic int unsigned field_length(key_type_e kind, int unsigned field,
+                                               int unsigned words);
+    if (field == 0) return words;
+    if (kind == KEY_EXP) return words;
+    if (field == 1) return 1;
+    return half_of(words);
+  endfunction
+
+  function automatic int unsigned field_start(key_type_e kind, int unsigned field,
+                                              int unsigned words);
+    int unsigned start;
+    start = 0;
+    for (int unsigned f = 0; f < field; f++) start += field_length(kind, f, words);
+    return start;
+  endfunction
+
+  function automatic bit field_checked(key_type_e kind, int unsigned field);
+    return field == 0 || (kind == KEY_RSA && (field == 2 || field == 3));
+  endfunction
+
+  function automatic logic [WordW-1:0] random_word();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [WordW-1:0] random_e();
+    int unsigned length;
+    logic [WordW-1:0] e;
+    case ($urandom_range(
+        7
+    ))
+      0: return 64'd3;
+      1: return 64'd65537;
+      2: return 64'd1;
+      3: return 64'd0;
+      4: return '1;
+      default: begin
+        length = $urandom_range(1, 64);
+        e = random_word();
+        if (length < 64) e &= (64'd1 << length) - 1;
+        e[length-1] = 1'b1;
+        return e;
+      end
+    endcase
+  endfunction
+
+  function automatic int unsigned bit_length(logic [WordW-1:0] value);
+    for (int i = WordW - 1; i >= 0; i--) if (value[i]) return i + 1;
+    return 0;
+  endfunction
+
+  // Header word as the interface note gives it: type in bits 1:0, the EXP
+  // prime flag in bit 8, s in bits 22:16 and the bit length of e in 38:32.
+  function automatic logic [WordW-1:0] header_word(load_t ld, logic [KeyEbitsW-1:0] ebits);
+    logic [WordW-1:0] h;
+    h = '0;
+    h[1:0] = 2'(ld.kind);
+    h[8] = ld.kind == KEY_EXP && ld.prime;
+    h[22:16] = 7'(ld.words);
+    if (ld.kind == KEY_RSA) h[38:32] = ebits;
+    return h;
+  endfunction
+
+  function automatic void build_key(load_t ld, ref logic [WordW-1:0] stream[$]);
+    stream.delete();
+    for (int unsigned f = 0; f < field_count(ld.kind); f++) begin
+      int unsigned length;
+      length = field_length(ld.kind, f, ld.words);
+      for (int unsigned w = 0; w < length; w++) begin
+        logic [WordW-1:0] word;
+        word = ld.kind == KEY_RSA && f == 1 ? random_e() : random_word();
+        if (field_checked(ld.kind, f)) begin
+          if (w == 0) word[0] = 1'b1;
+          if (w == length - 1) word[$urandom_range(WordW-1)] = 1'b1;
+        end
+        stream.push_back(word);
+      end
+    end
+  endfunction
+
+  function automatic load_t random_load(int unsigned slot);
+    load_t ld;
+    int unsigned sizes[4] = '{2, 3, 16, 64};
+    ld.slot  = slot;
+    ld.kind  = $urandom_range(1) == 1 ? KEY_RSA : KEY_EXP;
+    ld.words = sizes[$urandom_range(3)];
+    if (ld.kind == KEY_EXP && $urandom_range(3) == 0) ld.words = $urandom_range(1, 64);
+    ld.prime = $urandom_range(1) == 1;
+    return ld;
+  endfunction
+
+  // Runs one load through the key port, with traffic on the other ports if
+  // asked, and checks the outcome, the taken words and the slot contents.
+  // A failed or aborted load is followed by a slot sweep, as the host does.
+  task automatic run_load(load_t ld, load_case_e what, bit traffic, int unsigned rate = 0,
+                          int unsigned bad_field = 0);
+    logic        [WordW-1:0] stream      [        $];
+    logic        [WordW-1:0] old_slot    [SlotWords];
+    int unsigned             total;
+    int unsigned             lowest;
+    int unsigned             cut;
+    int unsigned             bad;
+    int unsigned             cycles;
+    int unsigned             abort_wait;
+    int unsigned             base;
+    int                      last_at;
+    bit                      ok_expected;
+    logic        [WordW-1:0] e;
+
+    build_key(ld, stream);
+    total = stream.size();
+    e = ld.kind == KEY_RSA ? stream[ld.words] : '0;
+    last_at = total - 1;
+    load_limit = total;
+    lowest = total;
+    ok_expected = what == LOAD_GOOD;
+    cut = $urandom_range(total);
+    abort_wait = $urandom_range(3);
+    base = slot_base(ld.slot);
+
+    case (what)
+      LOAD_SHORT: begin
+        last_at = $urandom_range(total - 2);
+        while (stream.size() > last_at + 1) void'(stream.pop_back());
+        load_limit = last_at + 1;
+        lowest = last_at + 1;
+      end
+      LOAD_LONG: begin
+        repeat ($urandom_range(1, 4)) stream.push_back(random_word());
+        last_at = stream.size() - 1;
+      end
+      LOAD_NO_LAST: last_at = -1;
+      LOAD_EVEN, LOAD_TOP_ZERO: begin
+        bad = field_start(ld.kind, bad_field, ld.words);
+        if (what == LOAD_EVEN) stream[bad][0] = 1'b0;
+        else begin
+          bad += field_length(ld.kind, bad_field, ld.words) - 1;
+          stream[bad] = '0;
+        end
+        // The check runs on the staged word, so one more word may be taken.
+        lowest = bad + 1;
+        load_limit = bad + 2 < total ? bad + 2 : total;
+      end
+      LOAD_ABORT, LOAD_RESET: lowest = 0;
+      default: ;
+    endcase
+
+    for (int unsigned i = 0; i < SlotWords; i++) old_slot[i] = model[base+i];
+    km_stream = stream;
+    km_last_at = last_at;
+    km_offered = 0;
+    km_rate = rate != 0 ? rate : $urandom_range(20, 100);
+    km_offer = 1'b0;
+    km_taken.delete();
+    load_stream_words = total;
+    load_done = 1'b0;
+    load_now = ld;
+    loads_run++;
+
+    load_start_now = 1'b1;
+    step(idle(), idle());
+    load_start_now = 1'b0;
+
+    cycles = 0;
+    while (!load_done) begin
+      // The abort comes a random number of cycles after the cut, so that it
+      // meets both a full and an empty staging register.
+      if (what == LOAD_ABORT && km_taken.size() >= cut) begin
+        if (abort_wait == 0) load_abort_now = 1'b1;
+        else abort_wait--;
+      end
+      if (what == LOAD_RESET && km_taken.size() >= cut) begin
+        apply_reset($urandom_range(1, 3));
+        km_stream.delete();
+        km_offer = 1'b0;
+        boot();
+        read_all();
+        return;
+      end
+      if (traffic) step(random_access(HalfWords, 60, 1'b0), random_access_outside(ld.slot, 60));
+      else step(idle(), idle());
+      if (++cycles > LoadWatchdog)
+        $fatal(1, "spad_tb: key load did not finish at cycle %0d", cycle);
+    end
+    load_abort_now = 1'b0;
+    drain();
+
+    // Outcome
+    if (load_ok != ok_expected)
+      fail($sformatf(
+           "%s load of %s s=%0d: ok %0d, expected %0d",
+           what.name(),
+           ld.kind.name(),
+           ld.words,
+           load_ok,
+           ok_expected
+           ));
+    if (km_taken.size() < lowest || km_taken.size() > load_limit)
+      fail($sformatf(
+           "%s load took %0d words, expected %0d to %0d",
+           what.name(),
+           km_taken.size(),
+           lowest,
+           load_limit
+           ));
+    if (load_ok && load_ebits != KeyEbitsW'(bit_length(e)))
+      fail($sformatf("ebits %0d, expected %0d for e = %h", load_ebits, bit_length(e), e));
+
+    // Slot contents
+    if (load_ok) begin
+      loads_ok++;
+      model[base] = header_word(ld, KeyEbitsW'(bit_length(e)));
+      for (int unsigned i = 1; i < SlotWords; i++) model[base+i] = i <= total ? stream[i-1] : '0;
+    end else begin
+      // Words taken before a failure are written. After an abort the last
+      // taken word may have been dropped in the staging register.
+      foreach (km_taken[i]) model[base+1+i] = km_taken[i];
+      if (what == LOAD_ABORT && km_taken.size() != 0)
+        model_alt[base+km_taken.size()] = old_slot[km_taken.size()];
+      if (what == LOAD_ABORT && km_taken.size() == total)
+        for (int unsigned i = total + 1; i < SlotWords; i++) model_alt[base+i] = '0;
+    end
+    read_slot(ld.slot);
+    model_alt.delete();
+    if (!load_ok) begin
+      timed_sweep(SWEEP_SLOT, ld.slot, SlotSweep);
+      read_slot(ld.slot);
+    end
+  endtask
+
+  // Fills every slot with a good load.
+  task automatic plant_keys();
+    for (int unsigned slot = 0; slot < NumSlots; slot++)
+      run_load(random_load(slot), LOAD_GOOD, 1'b0, 100);
+  endtask
+
+  // Every failing load is followed by a good one into the same slot. The
+  // odd and top-word checks are run on each checked field in turn.
+  task automatic load_cases(bit traffic);
+    int unsigned sizes[4] = '{2, 3, 16, 64};
+    load_case_e cases[7] = '{
+        LOAD_SHORT,
+        LOAD_LONG,
+        LOAD_NO_LAST,
+        LOAD_EVEN,
+        LOAD_TOP_ZERO,
+        LOAD_ABORT,
+        LOAD_RESET
+    };
+
+    foreach (sizes[i]) begin
+      run_load('{$urandom_range(NumSlots - 1), KEY_RSA, sizes[i], 1'b0}, LOAD_GOOD, traffic);
+      run_load('{$urandom_range(NumSlots - 1), KEY_EXP, sizes[i], 1'b1}, LOAD_GOOD, traffic);
+    end
+    run_load('{$urandom_range(NumSlots - 1), KEY_EXP, 1, 1'b0}, LOAD_GOOD, traffic);
+
+    foreach (cases[c]) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        key_type_e kind;
+        kind = k == 0 ? KEY_RSA : KEY_EXP;
+        for (int unsigned f = 0; f < field_count(kind); f++) begin
+          load_t ld;
+          if (f != 0 && !(cases[c] inside {LOAD_EVEN, LOAD_TOP_ZERO})) break;
+          if (!field_checked(kind, f)) continue;
+          ld = random_load($urandom_range(NumSlots - 1));
+          ld.kind = kind;
+          ld.words = sizes[$urandom_range(3)];
+          run_load(ld, cases[c], traffic, 0, f);
+          run_load(random_load(ld.slot), LOAD_GOOD, traffic);
+        end
+      end
+    end
+  endtask
+
   // TEST SEQUENCE
   initial begin
     int unsigned seed;
@@ -402,17 +800,28 @@ module rpk_spad_tb;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
-    km_valid = 1'b0;
-    km_data = '0;
-    km_last = 1'b0;
+    loads_run = 0;
+    loads_ok = 0;
+    km_req_seen = 1'b0;
+    km_offer = 1'b0;
+    load_active = 1'b0;
+    load_start_now = 1'b0;
+    load_abort_now = 1'b0;
+    abort_prev = 1'b0;
+    stream_end_prev = 1'b0;
+    load_now = '{0, KEY_NONE, 0, 1'b0};
+    load_limit = 0;
+    load_stream_words = 0;
 
     // Defined values before the first clocking drive, so that the checker
     // sees reset from the first edge.
     /* verilator lint_off MULTIDRIVENPROC */  // also driven through the clocking block
     rst_n = 1'b0;
-    key_valid = 1'b0;
-    key_addr = '0;
-    key_data = '0;
+    key_start = 1'b0;
+    key_abort = 1'b0;
+    km_valid = 1'b0;
+    km_data = '0;
+    km_last = 1'b0;
     /* verilator lint_on MULTIDRIVENPROC */
     dma_now = idle();
     seq_now = idle();
@@ -422,25 +831,31 @@ module rpk_spad_tb;
     read_all();
     $display("spad_tb: reset sweep and read-back done at cycle %0d", cycle);
 
-    plant_keys(seed);
+    load_cases(1'b0);
+    $display("spad_tb: key loads done at cycle %0d", cycle);
+
+    plant_keys();
     random_traffic(20_000, 70, 1'b0, vault_write_test);
     read_all();
     $display("spad_tb: random traffic done at cycle %0d", cycle);
 
     timed_sweep(SWEEP_SLOT, 5, SlotSweep);
     timed_sweep(SWEEP_WORK, 0, FullSweep);
-    plant_keys(seed + 1);
+    plant_keys();
     timed_sweep(SWEEP_ALL, 0, FullSweep);
-    plant_keys(seed + 2);
+    plant_keys();
     timed_sweep(SWEEP_SLOT, 0, SlotSweep);
     timed_sweep(SWEEP_SLOT, 7, SlotSweep);
     read_all();
     $display("spad_tb: timed sweeps done at cycle %0d", cycle);
 
-    plant_keys(seed + 3);
+    plant_keys();
     random_traffic(40_000, 90, 1'b1, vault_write_test);
     read_all();
     $display("spad_tb: traffic with sweeps done at cycle %0d", cycle);
+
+    load_cases(1'b1);
+    $display("spad_tb: key loads under traffic done at cycle %0d", cycle);
 
     // Reset in mid-traffic, with reads in flight
     for (int unsigned i = 0; i < 50; i++) begin
@@ -452,19 +867,25 @@ module rpk_spad_tb;
     $display("spad_tb: reset in mid-traffic done at cycle %0d", cycle);
 
     // Reset during a sweep
-    plant_keys(seed + 4);
+    plant_keys();
     step(idle(), idle(), 1'b1, SWEEP_ALL, 0);
     for (int unsigned i = 0; i < 300; i++) step(idle(), random_access(HalfWords, 50, 1'b0));
     apply_reset(2);
     boot();
     read_all();
 
+    // A load started in the first cycle after reset waits for the reset sweep.
+    apply_reset(2);
+    run_load(random_load($urandom_range(NumSlots - 1)), LOAD_GOOD, 1'b0);
+    read_all();
+    $display("spad_tb: load from reset done at cycle %0d", cycle);
+
     if (vault_write_test && vault_writes_dropped == 0) fail("no vault write was attempted");
 
     $display(
-        "spad_tb: seed %0d, %0d cycles, reads %0d DMA %0d sequencer, writes %0d DMA %0d sequencer, refused %0d DMA %0d sequencer, vault writes dropped %0d",
+        "spad_tb: seed %0d, %0d cycles, reads %0d DMA %0d sequencer, writes %0d DMA %0d sequencer, refused %0d DMA %0d sequencer, vault writes dropped %0d, loads %0d (%0d ok)",
         seed, cycle, dma_reads, seq_reads, dma_writes, seq_writes, dma_refused, seq_refused,
-        vault_writes_dropped);
+        vault_writes_dropped, loads_run, loads_ok);
     if (errors == 0) $display("spad_tb: PASS");
     else $display("spad_tb: FAIL with %0d errors", errors);
     $finish;
