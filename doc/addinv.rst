@@ -4,7 +4,7 @@ Add, subtract and inverse unit
 ``rpk_addinv`` holds six 64 x 64 operand buffers and a 64-bit word-serial
 datapath. It runs modular add and subtract, compare, the start value for
 R^2 mod N, the constant-time binary extended GCD and the Newton iteration
-for n0'. It runs beside the Montgomery pair, and the sequencer reaches its
+for n0', and a plain add without reduction for the blinded exponent. It runs beside the Montgomery pair, and the sequencer reaches its
 buffers through the mover port while no command runs.
 
 Every command reads and writes its operands in passes. A pass issues one
@@ -92,6 +92,10 @@ Commands
      - flag = (a >= b)
      - 1
      - s + 7
+   * - ``AI_ADDP``
+     - dst = a + b mod 2^(64s), flag = carry out of word s-1
+     - 1
+     - s + 7
    * - ``AI_R2``
      - dst = 2^m R mod N, with s = m 2^j, m odd, R = 2^(64s)
      - 1 + 2(64 + m)
@@ -119,6 +123,11 @@ a + b - N (or a - b) and keeps only the carries. The write pass forms the
 same sum again and subtracts N (or adds N) when the scan said so. dst may be
 a or b, because every word is read before it is written. CMP is the scan of
 SUB, and b may be ``AiSelN``.
+
+ADDP is the write pass of ADD with N left out. The carry of the top word is
+kept by the first datapath stage and returned as the flag, so the sequencer
+can place a blinded exponent of s + 1 words. dst may be a or b, and a or b
+may be ``AiSelN``.
 
 R2 writes 2^(64(s-1)) into dst and then doubles it 64 + m times. Each
 doubling is an ADD of dst to itself with the same two passes, so the value
@@ -193,7 +202,7 @@ Command rules
 These are the sequencer's to keep, and ``rpk_addinv_checker`` asserts them:
 
 - s is 1 to 64 for every op but N0 and CLEAR.
-- dst is a value buffer (0 to 3 or 5) for ADD, SUB, R2 and INV.
+- dst is a value buffer (0 to 3 or 5) for ADD, SUB, ADDP, R2 and INV.
 - INV needs a different from dst and from ``AiSelN``, and N odd.
 - ADD and SUB need a and b below N. R2 needs N above 2^(64(s-1)).
 
@@ -243,6 +252,11 @@ INV.
      - 24
      - N = 1, 3, 2^64-1, 2^64-3 and 20 random odd words, each also checked
        for N n0' = -1 mod 2^64
+   * - ``addinv_addp``
+     - 117
+     - s = 1, 2, 3, 5, 16, 32, 33, 63, 64: 0 + 0, all ones plus 1 in either
+       order, all ones plus all ones and plus 0, 2^(64s-1) twice, random,
+       dst on a or b, a and b in one buffer, b on ``AiSelN``
 
 Directed tests in the bench cover:
 
@@ -253,6 +267,7 @@ Directed tests in the bench cover:
 - an abort sweep of every op: ADD, SUB, CMP, N0 and CLEAR are aborted in
   each cycle of a run at s = 1 to 3, R2 and INV at s = 2 in each of their
   first and last 24 cycles and at a stride of 29 or 31 cycles in between.
+  ADDP is swept at s = 3.
   After each abort the bench checks that no ``done`` follows, that the unit
   is idle, that n0' is unchanged (it is loaded with a known value first and
   the aborted command sees a different N), and that an ADD is right,
@@ -272,7 +287,9 @@ next cycle without ``done``, that the port grants only while idle and
 returns every read exactly ``PortReadLat`` cycles later, and that every
 command obeys the rules above. It keeps a shadow copy of the buffers from
 their write ports, and at ``done`` of ADD, SUB, R2 and INV it checks that dst
-is below N whenever the command's own rules held when it was taken.
+is below N whenever the command's own rules held when it was taken. At
+``done`` of ADDP it compares dst and the flag with the sum of a and b taken
+from the shadow when the command was accepted.
 
 .. list-table::
    :header-rows: 1
@@ -280,8 +297,8 @@ is below N whenever the command's own rules held when it was taken.
    * - Target
      - Result
    * - ``make -C dv/unit/addinv test``
-     - the 357 case-file commands, the directed tests and the abort sweeps
-       pass (1,244 commands in all), from a random initial state
+     - the 474 case-file commands, the directed tests and the abort sweeps
+       pass (1,380 commands in all), from a random initial state
    * - ``make -C dv/unit/addinv lint``
      - Verilator ``-Wall`` and slang clean, with two waivers on shared
        files in ``lint.vlt``

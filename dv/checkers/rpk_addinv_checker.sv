@@ -8,6 +8,7 @@ module rpk_addinv_checker
     input logic                     cmd_valid,
     input logic                     cmd_ready,
     input logic                     done,
+    input logic                     flag,
     input logic                     busy,
     input logic                     abort,
     input logic                     req,
@@ -85,6 +86,38 @@ module rpk_addinv_checker
   assert property (@(posedge clk) disable iff (!rst_n) done && bound_armed |-> result_below_n())
   else $error("addinv result not below N");
 
+  // PLAIN SUM
+  // The sum of an ADDP is taken from the shadow when the command is accepted
+  // and compared with dst and the flag at done.
+  logic               sum_armed;
+  logic [MaxBits:0]   sum_expected;
+  logic [   LenW-1:0] sum_words;
+  logic [        2:0] sum_dst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_armed <= 1'b0;
+    end else if (accepted) begin
+      sum_armed    <= cmd.op == AI_ADDP;
+      sum_expected <= {1'b0, value_of(cmd.a, cmd.words)} + {1'b0, value_of(cmd.b, cmd.words)};
+      sum_words    <= cmd.words;
+      sum_dst      <= cmd.dst;
+    end else if (done || (abort && busy)) begin
+      sum_armed <= 1'b0;
+    end
+  end
+
+  function automatic logic sum_matches();
+    logic [MaxBits:0] low_mask;
+    low_mask = ((MaxBits + 1)'(1) << (WordW * int'(sum_words))) - (MaxBits + 1)'(1);
+    return {1'b0, value_of(sum_dst, sum_words)} == (sum_expected & low_mask) &&
+        flag == sum_expected[WordW*int'(sum_words)];
+  endfunction
+
+  a_plain_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) done && sum_armed |-> sum_matches())
+  else $error("addinv ADDP sum or carry wrong");
+
   // COMMAND HANDSHAKE
   function automatic logic command_legal(input ai_cmd_t c);
     logic sized;
@@ -92,7 +125,8 @@ module rpk_addinv_checker
     sized = c.words >= LenW'(1) && c.words <= LenW'(MaxWords);
     value_dst = c.dst < 3'(NumBufs) && c.dst != AiSelN;
     unique case (c.op)
-      AI_ADD, AI_SUB: return sized && value_dst && c.a < 3'(NumBufs) && c.b < 3'(NumBufs);
+      AI_ADD, AI_SUB, AI_ADDP:
+      return sized && value_dst && c.a < 3'(NumBufs) && c.b < 3'(NumBufs);
       AI_CMP: return sized && c.a < 3'(NumBufs) && c.b < 3'(NumBufs);
       AI_R2: return sized && value_dst;
       AI_INV: return sized && value_dst && c.a < 3'(NumBufs) && c.a != AiSelN && c.dst != c.a;
@@ -150,6 +184,7 @@ bind rpk_addinv rpk_addinv_checker u_checker (
     .cmd_valid(ctl.cmd_valid),
     .cmd_ready(ctl.cmd_ready),
     .done     (ctl.done),
+    .flag     (ctl.flag),
     .busy     (ctl.busy),
     .abort    (ctl.abort),
     .req      (buf_port.req),

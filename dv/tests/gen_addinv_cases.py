@@ -158,10 +158,33 @@ def n0_cases():
     return rows
 
 
+def addp_cases():
+    # Own generator, so that the other case files keep their values.
+    local = random.Random(SEED + 7)
+    rows = []
+    for words in [1, 2, 3, 5, 16, 32, 33, 63, 64]:
+        full = (1 << (WORD * words)) - 1
+        n = modulus(words)
+        pairs = [(0, 0), (full, 1), (1, full), (full, full), (full, 0), (1 << (WORD * words - 1),) * 2]
+        pairs += [(local.getrandbits(WORD * words), local.getrandbits(WORD * words)) for _ in range(3)]
+        for x, y in pairs:
+            dst, a, b = local.sample(VALUE_BUFS, 3)
+            rows.append(line("addp", words, dst, a, b, n, x, y, (x + y) & full, (x + y) > full))
+        # dst on an operand, both operands in one buffer, and b on the modulus buffer
+        x, y = local.getrandbits(WORD * words), local.getrandbits(WORD * words)
+        a, b = local.sample(VALUE_BUFS, 2)
+        rows.append(line("addp", words, a, a, b, n, x, y, (x + y) & full, (x + y) > full))
+        rows.append(line("addp", words, b, a, b, n, x, y, (x + y) & full, (x + y) > full))
+        rows.append(line("addp", words, a, a, a, n, x, x, (2 * x) & full, 2 * x > full))
+        rows.append(line("addp", words, b, a, SEL_N, n, x, n, (x + n) & full, (x + n) > full))
+    return rows
+
+
 def main():
     header = f"# Written by dv/tests/gen_addinv_cases.py, seed {SEED}. Do not edit by hand."
     for name, rows in [("add", add_cases()), ("sub", sub_cases()), ("cmp", cmp_cases()),
-                       ("r2", r2_cases()), ("inv", inv_cases()), ("n0", n0_cases())]:
+                       ("r2", r2_cases()), ("inv", inv_cases()), ("n0", n0_cases()),
+                       ("addp", addp_cases())]:
         path = out_dir / f"addinv_{name}.txt"
         path.write_text("\n".join([header] + rows) + "\n")
 

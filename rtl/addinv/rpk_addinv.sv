@@ -100,7 +100,10 @@ module rpk_addinv
           finish = op == AI_CMP;
           finish_flag = chain.main_carry;
         end
-        PASS_WRITE: finish = op != AI_R2 || remaining == IterW'(1);
+        PASS_WRITE: begin
+          finish = op != AI_R2 || remaining == IterW'(1);
+          finish_flag = op == AI_ADDP && chain.main_carry;
+        end
         PASS_INV_FINAL: begin
           finish = 1'b1;
           finish_flag = !dec_v_one;
@@ -146,6 +149,7 @@ module rpk_addinv
         {ptr_v, ptr_a, ptr_c} <= gcd_buffers(ctl.cmd.a);
         unique case (ctl.cmd.op)
           AI_ADD, AI_SUB, AI_CMP: pass <= PASS_SCAN;
+          AI_ADDP:                pass <= PASS_WRITE;
           AI_R2: begin
             pass      <= PASS_R2_INIT;
             remaining <= IterW'(64) + IterW'(odd_part(ctl.cmd.words));
@@ -243,8 +247,8 @@ module rpk_addinv
         cfg.main_p = (op == AI_R2) ? dst : src_a;
         cfg.main_q = (op == AI_R2) ? dst : src_b;
         cfg.main_sub = op == AI_SUB || op == AI_CMP;
-        cfg.n_sub = op != AI_SUB;
-        cfg.n_add = (pass == PASS_SCAN) ? op != AI_SUB : dec_sel;
+        cfg.n_sub = op != AI_SUB && op != AI_ADDP;
+        cfg.n_add = op != AI_ADDP && ((pass == PASS_SCAN) ? op != AI_SUB : dec_sel);
       end
       PASS_R2_INIT: begin
         cfg.main_p_unit = 1'b1;

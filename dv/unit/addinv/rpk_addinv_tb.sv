@@ -42,6 +42,7 @@ module rpk_addinv_tb;
       AI_R2:   return "r2";
       AI_INV:  return "inv";
       AI_N0:   return "n0";
+      AI_ADDP: return "addp";
       default: return "clear";
     endcase
   endfunction
@@ -55,7 +56,7 @@ module rpk_addinv_tb;
     while (m % 2 == 0) m = m / 2;
     unique case (op)
       AI_ADD, AI_SUB: return 2 * pass + 1;
-      AI_CMP: return pass + 1;
+      AI_CMP, AI_ADDP: return pass + 1;
       AI_R2: return (129 + 2 * m) * pass + 1;
       AI_INV: return (128 * words + 2) * pass + 1;
       AI_N0: return 134;
@@ -184,6 +185,7 @@ module rpk_addinv_tb;
       "r2": return AI_R2;
       "inv": return AI_INV;
       "n0": return AI_N0;
+      "addp": return AI_ADDP;
       default: return AI_CLEAR;
     endcase
   endfunction
@@ -259,7 +261,7 @@ module rpk_addinv_tb;
       run_cmd(op, words, dst, 3'(a), 3'(b), flag, cycles);
       if (op == AI_INV) inv_cycles[words] = cycles;
 
-      if (op == AI_CMP || op == AI_INV) begin
+      if (op == AI_CMP || op == AI_INV || op == AI_ADDP) begin
         if (flag !== expect_flag[0])
           fail($sformatf(
                "%s:%0d %s s=%0d flag %0b, expected %0d",
@@ -615,6 +617,7 @@ module rpk_addinv_tb;
     run_file({cases_dir, "/addinv_n0.txt"});
     run_file({cases_dir, "/addinv_r2.txt"});
     run_file({cases_dir, "/addinv_inv.txt"});
+    run_file({cases_dir, "/addinv_addp.txt"});
     test_port_blocked();
     test_abort(AI_INV, 5000);
     test_abort(AI_R2, 40);
@@ -625,6 +628,7 @@ module rpk_addinv_tb;
     test_abort_sweep(AI_ADD, 2, 1);
     test_abort_sweep(AI_SUB, 3, 1);
     test_abort_sweep(AI_CMP, 2, 1);
+    test_abort_sweep(AI_ADDP, 3, 1);
     test_abort_sweep(AI_N0, 1, 1);
     test_abort_sweep(AI_CLEAR, 1, 1);
     test_abort_sweep(AI_R2, 2, 29);
