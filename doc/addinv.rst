@@ -181,12 +181,28 @@ select 7 and is cleared by ``AI_CLEAR`` and by reset.
 Abort
 -----
 
-``abort`` ends a running command in the cycle it is seen. ``busy`` is low in
-the next cycle, no ``done`` follows, and the datapath and the Newton
-pipeline are flushed, so no buffer write lands after ``busy`` falls. The
-buffers are left partly written, and n0' keeps its value, even when an N0 or
-CLEAR is aborted in its last cycle. An ``abort`` while idle does nothing, but
-it holds ``cmd_ready`` low for that cycle.
+``abort`` ends a running command other than CLEAR in the cycle it is seen.
+``busy`` is low in the next cycle, no ``done`` follows, and the datapath and
+the Newton pipeline are flushed, so no buffer write lands after ``busy``
+falls. The buffers are left partly written, and n0' keeps its value, even
+when an N0 is aborted in its last cycle. An ``abort`` while idle does
+nothing, but it holds ``cmd_ready`` low for that cycle.
+
+Clear
+-----
+
+CLEAR ignores ``abort`` and always ends with ``done`` after 71 cycles. A
+second CLEAR, or any other command, waits for that ``done`` like any
+command. The clear pass writes zero into words 0 to 63 of every buffer and
+also zeroes:
+
+- the n0' register, in every cycle of the pass,
+- the Newton registers (N, x, both multiplier operands, the accumulator and
+  the result), after which the piece and product registers take zero,
+- the port's read-return register and the pass decisions,
+- the read register of every buffer, because the pass reads word 0 of each
+  buffer on every beat and the late beats return the zeroed word,
+- every datapath stage, which carries zero words through the pass.
 
 Reset
 -----
@@ -260,15 +276,19 @@ INV.
 
 Directed tests in the bench cover:
 
-- CLEAR of every buffer and n0', and select 6,
+- CLEAR of every buffer and n0' through the port, and select 6,
 - a port request held through a whole R2, which must not be granted while
   the unit is busy,
 - aborts of INV, R2, N0 and ADD, each followed by an ADD that must be right,
-- an abort sweep of every op: ADD, SUB, CMP, N0 and CLEAR are aborted in
-  each cycle of a run at s = 1 to 3, R2 and INV at s = 2 in each of their
-  first and last 24 cycles and at a stride of 29 or 31 cycles in between.
-  ADDP is swept at s = 3.
-  After each abort the bench checks that no ``done`` follows, that the unit
+- CLEAR after an INV, an N0 and a port read, with aborts in cycles 0, 1, 2,
+  5, 30, 64, 68, 69 and 70 of the clear, and once with a second CLEAR held
+  from its first cycle. After each, every buffer word and 39 registers
+  (datapath stages, Newton registers, n0', the read registers and the
+  read-return register) are read by hierarchical name and must be zero,
+- an abort sweep of every op but CLEAR: ADD, SUB, CMP, ADDP and N0 are
+  aborted in each cycle of a run at s = 1 to 3, R2 and INV at s = 2 in each
+  of their first and last 24 cycles and at a stride of 29 or 31 cycles in
+  between. After each abort the bench checks that no ``done`` follows, that the unit
   is idle, that n0' is unchanged (it is loaded with a known value first and
   the aborted command sees a different N), and that an ADD is right,
 - an abort while idle, which must refuse the command presented with it,
@@ -283,7 +303,8 @@ fails when INV at s = 32 reaches 290,000 cycles.
 that a command is held until taken, that ``cmd_ready`` and ``busy`` are
 never high together, that ``busy`` rises only after a command is taken,
 that ``done`` ends a command, that ``abort`` leaves the unit idle in the
-next cycle without ``done``, that the port grants only while idle and
+next cycle without ``done`` unless a CLEAR runs, that a CLEAR gives ``done``
+exactly 71 cycles after it is taken, that the port grants only while idle and
 returns every read exactly ``PortReadLat`` cycles later, and that every
 command obeys the rules above. It keeps a shadow copy of the buffers from
 their write ports, and at ``done`` of ADD, SUB, R2 and INV it checks that dst
@@ -298,7 +319,7 @@ from the shadow when the command was accepted.
      - Result
    * - ``make -C dv/unit/addinv test``
      - the 474 case-file commands, the directed tests and the abort sweeps
-       pass (1,380 commands in all), from a random initial state
+       pass (1,246 commands in all), from a random initial state
    * - ``make -C dv/unit/addinv lint``
      - Verilator ``-Wall`` and slang clean, with two waivers on shared
        files in ``lint.vlt``

@@ -225,7 +225,6 @@ The rules below are the sequencer's and are asserted by the pair checker.
 - The two destinations differ, and at most one of them is the stream.
 - A plain product has a B of 1 to 32 words, and one into a region has at
   most 64 words.
-- ``ctl.clear`` is raised only while ``ctl.idle`` is high.
 - A step request is held, unchanged, until it is accepted. It may be dropped
   only in a cycle with ``ctl.abort`` high, in which no step is accepted.
 
@@ -244,14 +243,55 @@ Status, abort and clear
      - one-cycle pulse in the cycle after instance k wrote its last word
    * - ``idle``
      - no step, output pass or clear runs
+   * - ``clearing``
+     - a clear runs
    * - ``step_ready``
      - a step can be accepted this cycle
 
 ``ctl.abort`` drops the running step and every output pass in the next
 cycle, after which the pair is idle. The destination words of a dropped
-output pass are undefined. ``ctl.clear`` writes zero into every region, N,
-T and T-N of both instances over 64 cycles, and zero into n0'. Idle is low
-while it runs.
+output pass are undefined.
+
+Clear
+-----
+
+A pulse on ``ctl.clear`` starts a clear, and ``ctl.clearing`` is high for
+the 64 cycles that follow the pulse. The pulse may come at any time. It
+drops a running step, every output pass and a waiting stream word, as an
+abort does. Once started, the clear runs to its end. An abort or another
+clear pulse during it changes nothing, and no step is accepted and no mover
+request is granted until ``clearing`` falls. A mover read granted in the
+pulse cycle still returns its word.
+
+The clear writes zero into one address of every array per cycle and zeroes
+the registers that can hold an operand or result word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - How it is cleared
+   * - regions 0 to 3, modulus buffer, T and T-N of both instances
+     - every word written with zero
+   * - n0'
+     - set to zero
+   * - B queue, column and carry registers, T-N write register and output
+       FIFO of each instance
+     - set to zero
+   * - read registers of every array
+     - each array reads word 0 from the second cycle of the clear on, after
+       that word has been zeroed
+   * - mover read-return register and the n0' read copy
+     - set to zero
+   * - operand bypass registers
+     - take the zero write data of the clear
+   * - multiplier input registers, multiplier pipelines and the N side
+       pipeline
+     - the inputs are held at zero while an instance runs no step, so the
+       pipelines hold zero products by the end of the clear
+
+Registers that hold no operand word are not cleared: the step
+configuration, the slot tokens and the write addresses.
 
 An instance that runs no step loads zero into its multiplier input
 registers, so its multipliers do not toggle.
@@ -260,8 +300,8 @@ Verification
 ------------
 
 The unit testbench drives the pair from the scripts in dv/tests/cases
-(``mont_modular``, ``mont_plain``, ``mont_control``, ``mont_random`` and
-``mont_hazard``), which are written by dv/tests/gen_mont_cases.py from Python
+(``mont_modular``, ``mont_plain``, ``mont_control``, ``mont_random``,
+``mont_hazard`` and ``mont_clear``), which are written by dv/tests/gen_mont_cases.py from Python
 integers and ``pow`` with a fixed seed. ``make -C dv/unit/mont test`` builds
 it with dv/unit/mont/rpk_mont_unit.f and runs it from a random initial state.
 
@@ -286,6 +326,15 @@ The hazard script runs the step pairs that meet on shared state:
 - an abort in each of the first 56 cycles after an s = 3 step is accepted,
   which spans its iterations and its output pass, each followed by a product
   that must be right.
+
+The clear script starts a clear on an idle pair, during a modular step on
+both instances, while a plain product waits on a stalled stream and during
+the output passes of a step at s = 32. Aborts come with the pulse and at
+cycles 1, 2, 5, 10 to 12, 33, 63 and 64 of the clear, and a second pulse at
+cycles 1, 20 and 64. A step is held from cycle 10 of each clear on and must
+be accepted only after it. In the first cycle after each clear the
+testbench reads every word of every array (576 words) and 214 register words
+by hierarchical name, and fails on any that is not zero.
 
 The mover port stalls at random. The stream stalls at random and also holds
 ``stream_ready`` low for over 100 cycles while an output pass waits, once

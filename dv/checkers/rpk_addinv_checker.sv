@@ -158,8 +158,28 @@ module rpk_addinv_checker
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(busy) && !busy)
   else $error("addinv done outside a command");
 
+  // CLEAR
+  // A clear runs its full length to done whatever aborts arrive meanwhile.
+  localparam int unsigned ClearCycles = MaxWords + 7;
+
+  logic [7:0] clear_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_count <= '0;
+    else if (accepted && cmd.op == AI_CLEAR) clear_count <= 8'(1);
+    else if (clear_count != '0 && busy) clear_count <= clear_count + 8'(1);
+    else clear_count <= '0;
+  end
+
+  a_clear_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_count != '0 |-> (done == (clear_count == 8'(ClearCycles))) &&
+                            (busy == (clear_count < 8'(ClearCycles))))
+  else $error("addinv CLEAR cut short or late");
+
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) abort && busy |=> !busy && !done)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && busy && clear_count == '0 |=> !busy && !done)
   else $error("addinv still busy or done after abort");
 
   // MOVER PORT

@@ -38,6 +38,7 @@ bind rpk_mont_pair rpk_mont_pair_checker u_pair_checker (
     .abort       (ctl.abort),
     .clear       (ctl.clear),
     .idle        (ctl.idle),
+    .clearing    (ctl.clearing),
     .busy        (ctl.busy),
     .product_done(ctl.product_done),
     .req         (buf_port.req),

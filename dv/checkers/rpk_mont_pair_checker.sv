@@ -13,6 +13,7 @@ module rpk_mont_pair_checker
     input logic                   abort,
     input logic                   clear,
     input logic                   idle,
+    input logic                   clearing,
     input logic       [      1:0] busy,
     input logic       [      1:0] product_done,
     input logic                   req,
@@ -66,8 +67,9 @@ module rpk_mont_pair_checker
                    step.len_b != '0 && step.len_b <= LenW'(MaxWords / 2));
 
   // STREAM HANDSHAKE
+  // A clear drops a waiting stream word as an abort does.
   stream_held :
-  assert property (stream_valid && !stream_ready && !abort |=> stream_valid && $stable(
+  assert property (stream_valid && !stream_ready && !abort && !clear |=> stream_valid && $stable(
       stream_data
   ));
 
@@ -81,9 +83,23 @@ module rpk_mont_pair_checker
   read_only_after_grant :
   assert property (rvalid |-> $past(gnt && !we, PortReadLat));
 
+  // CLEAR
+  // A clear lasts MaxWords cycles from the cycle after its pulse, and no
+  // abort or second pulse changes that.
+  logic [LenW-1:0] clear_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_left <= '0;
+    else if (clear && clear_left == '0) clear_left <= LenW'(MaxWords);
+    else if (clear_left != '0) clear_left <= clear_left - LenW'(1);
+  end
+
+  clearing_length :
+  assert property (clearing == (clear_left != '0));
+  clearing_not_idle :
+  assert property (clearing |-> !idle && !step_ready);
+
   // STATUS
-  clear_while_idle :
-  assert property (clear |-> idle);
   done_while_busy_0 :
   assert property (product_done[0] |-> $past(busy[0]));
   done_while_busy_1 :

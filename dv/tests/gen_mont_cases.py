@@ -67,14 +67,32 @@ class Script:
             words = [self.n0]
         self.lines.append("check %d %d %s" % (sel, count, " ".join("%x" % w for w in words)))
 
+    @staticmethod
+    def fields(len_a, len_b, p_region, q_region, units):
+        values = [len_a, len_b, p_region, q_region]
+        for unit in units:
+            values += list(unit)
+        return " ".join(str(v) for v in values)
+
     def step(self, len_a, len_b, p_region, q_region, units):
         """units: list of two (en, plain, bsrc, dst) tuples, mont0 first."""
-        fields = []
-        for en, plain, bsrc, dst in units:
-            fields += [en, plain, bsrc, dst]
+        self.lines.append("step " + self.fields(len_a, len_b, p_region, q_region, units))
+        self.apply(len_a, len_b, p_region, q_region, units)
+
+    def clear_under(self, second, aborts, len_a, len_b, p_region, q_region, units):
+        """A clear with aborts and a second pulse in it, then a step held
+        through it. The clear drops any running step."""
         self.lines.append(
-            "step %d %d %d %d %s" % (len_a, len_b, p_region, q_region, " ".join(str(f) for f in fields))
+            "clearunder %d %d %s %s"
+            % (second, len(aborts), " ".join(str(a) for a in aborts),
+               self.fields(len_a, len_b, p_region, q_region, units))
         )
+        self.regions = [[0] * 64 for _ in range(4)]
+        self.modulus = [0] * 64
+        self.n0 = 0
+        self.apply(len_a, len_b, p_region, q_region, units)
+
+    def apply(self, len_a, len_b, p_region, q_region, units):
         modulus = value_of(self.modulus[:len_a])
         streams = [value_of(self.regions[p_region][:len_a]), value_of(self.regions[q_region][:len_a])]
         writes = []
@@ -402,11 +420,71 @@ def hazard_cases(rng):
     return script
 
 
+def clear_cases(rng):
+    script = Script("mont_clear.txt")
+    held = (2, 2, 0, 1, [(1, 1, Q_SRC, 2), OFF])
+
+    def fill(s):
+        modulus = modulus_setup(script, rng, s)
+        for region in range(4):
+            script.load(region, [rng.getrandbits(WORD) for _ in range(64)])
+            script.load_value(region, rng.randrange(modulus), s)
+        return modulus
+
+    def after():
+        script.cmd("wait")
+        for region in range(4):
+            script.check(region, 64)
+        script.check(SEL_N, 64)
+        script.check(SEL_N0, 1)
+
+    script.comment("clear of an idle pair right after mover reads, aborts with the pulse and in the clear")
+    fill(16)
+    script.step(16, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)])
+    script.cmd("wait")
+    script.check(3, 16)
+    script.clear_under(20, [0, 1, 2, 33, 63, 64], *held)
+    after()
+
+    script.comment("clear while both instances run a modular step")
+    fill(16)
+    script.lines.append("step " + Script.fields(16, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(P_SRC, 3)]))
+    script.cmd("idle 120")
+    script.clear_under(64, [5], *held)
+    after()
+
+    script.comment("clear while a plain product waits on a stalled stream")
+    fill(4)
+    script.cmd("stall 3000")
+    script.lines.append("step " + Script.fields(64, 1, 0, 1, [(1, 1, Q_SRC, STREAM), OFF]))
+    script.cmd("idle 200")
+    script.clear_under(0, [10, 11, 12], *held)
+    after()
+    script.cmd("flushstream")
+
+    script.comment("clear in the output passes of a long ladder step")
+    fill(32)
+    script.lines.append("step " + Script.fields(32, 0, 0, 1, [mont_unit(P_SRC, 0), mont_unit(P_SRC, 1)]))
+    script.cmd("idle 1040")
+    script.clear_under(1, [], *held)
+    after()
+
+    script.comment("products still run after the clears")
+    modulus = modulus_setup(script, rng, 5)
+    for region in range(2):
+        script.load_value(region, rng.randrange(modulus), 5)
+    script.step(5, 0, 0, 1, [mont_unit(Q_SRC, 2), mont_unit(Q_SRC, 3)])
+    script.cmd("wait")
+    script.check(2, 5)
+    script.check(3, 5)
+    return script
+
+
 def main():
     rng = random.Random(SEED)
     folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
     scripts = [modular_cases(rng), plain_cases(rng), control_cases(rng), random_cases(rng),
-               hazard_cases(rng)]
+               hazard_cases(rng), clear_cases(random.Random(SEED + 1))]
     for script in scripts:
         script.write(folder)
 

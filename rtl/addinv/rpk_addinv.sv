@@ -48,6 +48,7 @@ module rpk_addinv
 
   logic                    cmd_fire;
   logic                    abort_now;
+  logic                    clearing;
   logic      [   LenW-1:0] pass_len;
   logic                    pass_start;
   logic                    pass_end;
@@ -59,7 +60,8 @@ module rpk_addinv
   logic      [  WordW-1:0] newton_result;
 
   assign cmd_fire      = ctl.cmd_valid && ctl.cmd_ready;
-  assign abort_now     = ctl.abort && state != ST_IDLE;
+  assign clearing      = state == ST_PASS && pass == PASS_CLEAR;
+  assign abort_now     = ctl.abort && state != ST_IDLE && !clearing;
   assign pass_len      = (pass == PASS_CLEAR) ? LenW'(MaxWords) : words;
   assign pass_start    = state == ST_PASS && cycle == '0;
   assign pass_end      = state == ST_PASS && cycle == pass_len + LenW'(PassDrain);
@@ -199,7 +201,7 @@ module rpk_addinv
 
   // Decisions are taken once per pass, when its first beat issues.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clearing) begin
       dec_sel       <= 1'b0;
       dec_odd       <= 1'b0;
       dec_lt        <= 1'b0;
@@ -219,7 +221,7 @@ module rpk_addinv
   // N0' REGISTER
   always_ff @(posedge clk) begin
     if (!rst_n) n0_reg <= '0;
-    else if (!abort_now && pass_end && pass == PASS_CLEAR) n0_reg <= '0;
+    else if (clearing) n0_reg <= '0;
     else if (!abort_now && state == ST_N0_RUN && newton_done) n0_reg <= newton_result;
   end
 
@@ -313,6 +315,7 @@ module rpk_addinv
       .clk   (clk),
       .rst_n (rst_n),
       .flush (abort_now),
+      .clear (clearing),
       .start (state == ST_N0_START),
       .n_word(rf_rdata[AiSelN]),
       .done  (newton_done),
@@ -380,7 +383,8 @@ module rpk_addinv
   end
 
   always_ff @(posedge clk) begin
-    if (read_pending) buf_port.rdata <= read_word;
+    if (clearing) buf_port.rdata <= '0;
+    else if (read_pending) buf_port.rdata <= read_word;
   end
 
   // BUFFERS
@@ -406,9 +410,10 @@ module rpk_addinv
         else if (write_keep_v[k]) rf_wdata[k] = out_keep_v;
         else if (write_keep_c[k]) rf_wdata[k] = out_keep_c;
         else rf_wdata[k] = out_main;
-        rf_re[k]    = (beat_valid && !beat_last && pass != PASS_CLEAR) ||
-                      (state == ST_N0_READ && k == AiSelN);
-        rf_raddr[k] = (state == ST_N0_READ) ? '0 : WidxW'(cycle);
+        // A clear reads word 0 on every beat, so that each read register ends
+        // up holding the cleared word rather than the last operand word.
+        rf_re[k]    = (beat_valid && !beat_last) || (state == ST_N0_READ && k == AiSelN);
+        rf_raddr[k] = (state == ST_N0_READ || clearing) ? '0 : WidxW'(cycle);
       end
     end
 

@@ -5,6 +5,7 @@ module rpk_addinv_newton
     input  logic             clk,
     input  logic             rst_n,
     input  logic             flush,
+    input  logic             clear,  // zero every word register
     input  logic             start,
     input  logic [WordW-1:0] n_word,
     output logic             done,
@@ -61,7 +62,12 @@ module rpk_addinv_newton
   logic [WordW-1:0] acc;
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (clear) begin
+      n_reg <= '0;
+      x_reg <= '0;
+      mul_a <= '0;
+      mul_b <= '0;
+    end else if (start) begin
       n_reg <= n_word;
       x_reg <= n_word;
       mul_a <= n_word;
@@ -79,7 +85,8 @@ module rpk_addinv_newton
   end
 
   always_ff @(posedge clk) begin
-    if (mul_end && last_mul) n0_inv <= -acc;
+    if (clear) n0_inv <= '0;
+    else if (mul_end && last_mul) n0_inv <= -acc;
   end
 
   // PIECE SELECT
@@ -133,7 +140,7 @@ module rpk_addinv_newton
   end
 
   always_ff @(posedge clk) begin
-    if (start || mul_end) acc <= '0;
+    if (clear || start || mul_end) acc <= '0;
     else if (prod_valid) acc <= acc + (WordW'(prod) << (HalfW * prod_shift));
   end
 

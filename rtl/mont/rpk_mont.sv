@@ -131,7 +131,13 @@ module rpk_mont
       end
       if (op_tok.open) q_in_q <= cfg.plain ? '0 : q_sum;
     end
-    if (op_tok.capture) b_capture_q <= b_word;
+    if (clear_we) begin
+      b_now_q     <= '0;
+      b_ahead_q   <= '0;
+      b_capture_q <= '0;
+    end else if (op_tok.capture) begin
+      b_capture_q <= b_word;
+    end
   end
 
   // The N word of the previous issue slot rides along for the T-N subtraction.
@@ -161,22 +167,25 @@ module rpk_mont
   logic t_re, t_we, tn_we;
   logic [WidxW-1:0] t_raddr, t_waddr, tn_raddr, tn_waddr;
   logic [WordW-1:0] t_rdata, t_wdata, tn_rdata, tn_wdata;
-  logic t_out_re, tn_out_re;
+  logic t_out_re, tn_out_re, clear_read;
   logic [WidxW-1:0] t_out_addr, out_rd_addr;
   logic col_t_we, col_tn_we;
   logic [WidxW-1:0] col_t_waddr, col_tn_waddr;
   logic [WordW-1:0] col_t_wdata, col_tn_wdata;
 
-  assign t_re = t_out_re || (tok[TReadStage].issue && !tok[TReadStage].pro &&
-                             !tok[TReadStage].first_iter);
-  assign t_raddr = t_out_re ? t_out_addr : tok[TReadStage].word;
+  // From the second clear cycle on, T and T-N read the cleared word 0, so
+  // their read registers drop the last result word.
+  assign clear_read = clear_we && clear_addr != '0;
+  assign t_re = t_out_re || clear_read || (tok[TReadStage].issue && !tok[TReadStage].pro &&
+                                           !tok[TReadStage].first_iter);
+  assign t_raddr = t_out_re ? t_out_addr : clear_we ? '0 : tok[TReadStage].word;
   assign t_we = clear_we || col_t_we;
   assign t_waddr = clear_we ? clear_addr : col_t_waddr;
   assign t_wdata = clear_we ? '0 : col_t_wdata;
   assign tn_we = clear_we || col_tn_we;
   assign tn_waddr = clear_we ? clear_addr : col_tn_waddr;
   assign tn_wdata = clear_we ? '0 : col_tn_wdata;
-  assign tn_raddr = out_rd_addr;
+  assign tn_raddr = clear_we ? '0 : out_rd_addr;
 
   rpk_rf_1r1w u_t (
       .clk  (clk),
@@ -193,7 +202,7 @@ module rpk_mont
       .we   (tn_we),
       .waddr(tn_waddr),
       .wdata(tn_wdata),
-      .re   (tn_out_re),
+      .re   (tn_out_re || clear_read),
       .raddr(tn_raddr),
       .rdata(tn_rdata)
   );
@@ -224,11 +233,17 @@ module rpk_mont
     main_carry_q <= c2;
     open_sum_q   <= s3;
     open_carry_q <= c3;
-    if (c1_tok.issue && !c1_tok.pro) begin
-      hi_ab_q <= ab_use[2*WordW-1:WordW];
-      hi_qn_q <= qn_prod[2*WordW-1:WordW];
+    if (clear_we) begin
+      hi_ab_q    <= '0;
+      hi_qn_q    <= '0;
+      ab0_hold_q <= '0;
+    end else begin
+      if (c1_tok.issue && !c1_tok.pro) begin
+        hi_ab_q <= ab_use[2*WordW-1:WordW];
+        hi_qn_q <= qn_prod[2*WordW-1:WordW];
+      end
+      if (c1_tok.issue && c1_tok.word == '0) ab0_hold_q <= ab_prod;
     end
-    if (c1_tok.issue && c1_tok.word == '0) ab0_hold_q <= ab_prod;
   end
 
   // COLUMN STAGE 2
@@ -261,14 +276,21 @@ module rpk_mont
   assign y_load = c3_normal && c3_tok.word == WidxW'(1);
 
   always_ff @(posedge clk) begin
-    if (c3_normal || c3_tok.close) x_q <= x_sum;
-    if (c3_tok.open) begin
-      k_q        <= open_col_q[ColW-1:WordW];
-      open_low_q <= open_col_q[WordW-1:0];
-    end else if (c3_normal) begin
-      k_q <= x_sum[ColW-1:WordW];
+    if (clear_we) begin
+      x_q        <= '0;
+      k_q        <= '0;
+      open_low_q <= '0;
+      t_top_q    <= '0;
+    end else begin
+      if (c3_normal || c3_tok.close) x_q <= x_sum;
+      if (c3_tok.open) begin
+        k_q        <= open_col_q[ColW-1:WordW];
+        open_low_q <= open_col_q[WordW-1:0];
+      end else if (c3_normal) begin
+        k_q <= x_sum[ColW-1:WordW];
+      end
+      if (c3_tok.close) t_top_q <= x_sum[ColW-1:WordW];
     end
-    if (c3_tok.close) t_top_q <= x_sum[ColW-1:WordW];
   end
 
   // T WRITE AND T-N SUBTRACTION
@@ -303,10 +325,16 @@ module rpk_mont
 
   always_ff @(posedge clk) begin
     tn_waddr_q <= cfg.plain ? WidxW'(sub_tok.iter) : sub_addr;
-    if (cfg.plain) d_q <= open_low_q;
-    else if (sub_last) d_q <= diff[WordW-1:0];
-    if (sub_last) borrow_q <= diff[WordW];
-    if (sub_tok.close_final) sel_tn_q <= (x_q[ColW-1:WordW] != '0) || !diff[WordW];
+    if (clear_we) begin
+      d_q      <= '0;
+      borrow_q <= 1'b0;
+      sel_tn_q <= 1'b0;
+    end else begin
+      if (cfg.plain) d_q <= open_low_q;
+      else if (sub_last) d_q <= diff[WordW-1:0];
+      if (sub_last) borrow_q <= diff[WordW];
+      if (sub_tok.close_final) sel_tn_q <= (x_q[ColW-1:WordW] != '0) || !diff[WordW];
+    end
   end
 
   assign col_tn_we = tn_we_q;
@@ -350,7 +378,11 @@ module rpk_mont
       out_dst_q    <= cfg.dst;
       out_count_q  <= cfg.plain ? OutCountW'(len_a) + OutCountW'(len_b) : OutCountW'(len_a);
     end
-    if (inflight_q) fifo_q[fifo_wr_q] <= inflight_tn_q ? tn_rdata : t_rdata;
+    if (clear_we) begin
+      for (int k = 0; k < OutFifoDepth; k++) fifo_q[k] <= '0;
+    end else if (inflight_q) begin
+      fifo_q[fifo_wr_q] <= inflight_tn_q ? tn_rdata : t_rdata;
+    end
     inflight_tn_q <= rd_use_tn;
   end
 

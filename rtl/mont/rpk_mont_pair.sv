@@ -26,6 +26,8 @@ module rpk_mont_pair
   logic [LenW-1:0] words_q, iters_q, period_q;
   gen_state_e state_q;
   logic clear_active_q;
+  logic clear_start;
+  logic flush;
   logic drain_q;
   logic idle;
   logic accept;
@@ -37,6 +39,11 @@ module rpk_mont_pair
   assign ctl.step_ready = state_q == GEN_IDLE && !clear_active_q && !drain_q && !step_short &&
       !ctl.abort && !ctl.clear;
   assign accept = ctl.step_valid && ctl.step_ready;
+
+  // A clear also drops a running step and every output pass, because any
+  // word written after the clear would survive it.
+  assign clear_start = ctl.clear && !clear_active_q;
+  assign flush = ctl.abort || clear_start;
 
   assign step_plain = ctl.step.mont0.en ? ctl.step.mont0.plain : ctl.step.mont1.plain;
   assign step_words = (step_plain && ctl.step.len_b > ctl.step.len_a) ? ctl.step.len_b :
@@ -101,7 +108,7 @@ module rpk_mont_pair
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort) begin
+    if (!rst_n || flush) begin
       state_q <= GEN_IDLE;
       count_q <= '0;
       iter_q  <= '0;
@@ -154,7 +161,7 @@ module rpk_mont_pair
   // to leave, because the stream can stall that output pass while it still
   // reads T.
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort) drain_q <= 1'b0;
+    if (!rst_n || flush) drain_q <= 1'b0;
     else if (accept) drain_q <= step_plain || step_stream;
     else if (state_q == GEN_IDLE && unit_busy == '0) drain_q <= 1'b0;
   end
@@ -167,7 +174,7 @@ module rpk_mont_pair
   logic [WidxW-1:0] stream_addr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort) begin
+    if (!rst_n || flush) begin
       for (int k = 1; k <= StreamStage; k++) slot_delay_q[k] <= '0;
     end else begin
       slot_delay_q[1] <= slot;
@@ -179,13 +186,17 @@ module rpk_mont_pair
   assign stream_addr = slot_delay_q[StreamStage].word;
 
   // CLEAR
+  // Neither abort nor a second clear pulse ends a clear early. From its
+  // second cycle on, every register file also reads word 0, which is zero
+  // by then, so no read register keeps an operand word.
   logic [WidxW-1:0] clear_addr_q;
+  logic clear_read;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort) begin
+    if (!rst_n) begin
       clear_active_q <= 1'b0;
       clear_addr_q   <= '0;
-    end else if (ctl.clear && idle) begin
+    end else if (clear_start) begin
       clear_active_q <= 1'b1;
       clear_addr_q   <= '0;
     end else if (clear_active_q) begin
@@ -193,6 +204,8 @@ module rpk_mont_pair
       if (clear_addr_q == '1) clear_active_q <= 1'b0;
     end
   end
+
+  assign clear_read = clear_active_q && clear_addr_q != '0;
 
   // MOVER PORT
   logic mover_write, mover_read;
@@ -246,9 +259,9 @@ module rpk_mont_pair
           end
         end
       end
-      region_re[r] = (mover_read && buf_port.sel == 3'(r)) ||
+      region_re[r] = (mover_read && buf_port.sel == 3'(r)) || clear_read ||
           (stream_read && (step_q.p_region == 2'(r) || step_q.q_region == 2'(r)));
-      region_raddr[r] = mover_read ? buf_port.addr : stream_addr;
+      region_raddr[r] = mover_read ? buf_port.addr : clear_active_q ? '0 : stream_addr;
     end
   end
 
@@ -282,8 +295,8 @@ module rpk_mont_pair
   assign n_we = clear_active_q || (mover_write && buf_port.sel == PairSelN);
   assign n_waddr = clear_active_q ? clear_addr_q : buf_port.addr;
   assign n_wdata = clear_active_q ? '0 : buf_port.wdata;
-  assign n_re = stream_read || (mover_read && buf_port.sel == PairSelN);
-  assign n_raddr = mover_read ? buf_port.addr : stream_addr;
+  assign n_re = stream_read || clear_read || (mover_read && buf_port.sel == PairSelN);
+  assign n_raddr = mover_read ? buf_port.addr : clear_active_q ? '0 : stream_addr;
 
   rpk_rf_1r1w u_modulus (
       .clk  (clk),
@@ -319,11 +332,14 @@ module rpk_mont_pair
   always_ff @(posedge clk) begin
     read_sel_q <= buf_port.sel;
     read_n0_q  <= n0_q;
+    // A read granted with the clear pulse still returns its word.
     if (read_q) begin
       if (read_sel_q <= SelRegionMax) rdata_q <= region_rdata[read_sel_q[1:0]];
       else if (read_sel_q == PairSelN) rdata_q <= n_rdata;
       else if (read_sel_q == PairSelN0) rdata_q <= read_n0_q;
       else rdata_q <= '0;
+    end else if (clear_active_q) begin
+      rdata_q <= '0;
     end
   end
 
@@ -350,7 +366,7 @@ module rpk_mont_pair
     ) u_mont (
         .clk         (clk),
         .rst_n       (rst_n),
-        .flush       (ctl.abort),
+        .flush       (flush),
         .start       (unit_start[u]),
         .cfg         (unit_cfg[u]),
         .len_a       (step_q.len_a),
@@ -375,6 +391,7 @@ module rpk_mont_pair
 
   // STATUS
   assign ctl.idle = idle;
+  assign ctl.clearing = clear_active_q;
   // Busy already covers the accepting cycle, because a clock gate enabled
   // from it must let the instance see its own start.
   assign ctl.busy = unit_busy | unit_start;

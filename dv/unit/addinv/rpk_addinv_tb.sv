@@ -510,6 +510,141 @@ module rpk_addinv_tb;
     if (got[WordW-1:0] != '0) fail("select 6 not zero");
   endtask
 
+  // CLEAR UNDER ABORT
+  // Every word register that can hold an operand, read by hierarchical name
+  function automatic int nonzero_registers(input logic report);
+    int count;
+    logic [WordW-1:0] regs[$];
+    count = 0;
+    regs = '{
+        u_dut.n0_reg,
+        u_dut.buf_port.rdata,
+        u_dut.u_newton.n_reg,
+        u_dut.u_newton.x_reg,
+        u_dut.u_newton.mul_a,
+        u_dut.u_newton.mul_b,
+        u_dut.u_newton.acc,
+        u_dut.u_newton.n0_inv,
+        WordW'(u_dut.u_newton.sel_a),
+        WordW'(u_dut.u_newton.sel_b),
+        WordW'(u_dut.u_newton.prod),
+        u_dut.u_dp.s1_main,
+        u_dut.u_dp.s1_aux,
+        u_dut.u_dp.s1_n,
+        u_dut.u_dp.s1_keep_v,
+        u_dut.u_dp.s1_keep_c,
+        u_dut.u_dp.s2_main,
+        u_dut.u_dp.s2_aux,
+        u_dut.u_dp.s2_n,
+        u_dut.u_dp.s2_keep_v,
+        u_dut.u_dp.s2_keep_c,
+        u_dut.u_dp.s3_main,
+        u_dut.u_dp.s3_aux,
+        u_dut.u_dp.s3_keep_v,
+        u_dut.u_dp.s3_keep_c,
+        u_dut.u_dp.prev_main,
+        u_dut.u_dp.prev_aux,
+        u_dut.u_dp.prev_keep_v,
+        u_dut.u_dp.prev_keep_c,
+        u_dut.u_dp.out_main,
+        u_dut.u_dp.out_aux,
+        u_dut.u_dp.out_keep_v,
+        u_dut.u_dp.out_keep_c
+    };
+    foreach (regs[k]) begin
+      if (regs[k] != '0) begin
+        count++;
+        if (report) $display("register %0d holds %h after CLEAR", k, regs[k]);
+      end
+    end
+    for (int k = 0; k < NumBufs; k++) begin
+      if (u_dut.rf_rdata[k] != '0) begin
+        count++;
+        if (report) $display("read register of buffer %0d holds %h after CLEAR", k, u_dut.rf_rdata[k]);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int nonzero_words();
+    int count;
+    count = 0;
+    for (int w = 0; w < int'(MaxWords); w++) begin
+      if (u_dut.g_buf[0].u_buf.mem[w] != '0) count++;
+      if (u_dut.g_buf[1].u_buf.mem[w] != '0) count++;
+      if (u_dut.g_buf[2].u_buf.mem[w] != '0) count++;
+      if (u_dut.g_buf[3].u_buf.mem[w] != '0) count++;
+      if (u_dut.g_buf[4].u_buf.mem[w] != '0) count++;
+      if (u_dut.g_buf[5].u_buf.mem[w] != '0) count++;
+    end
+    return count;
+  endfunction
+
+  // The unit is first filled by an INV and an N0, then cleared with aborts
+  // and a second CLEAR arriving while the first one runs. Each abort delay is
+  // a cycle count after the CLEAR is taken.
+  task automatic test_clear_abort(input int abort_at[$], input logic second_clear);
+    logic flag;
+    int cycles;
+    int waited;
+    ai_cmd_t cmd;
+    logic [MaxBits-1:0] value;
+
+    load_modulus16();
+    value = low_words({MaxWords{$urandom(), $urandom()}}, 16) % low_words(modulus16, 16);
+    for (int k = 0; k < NumBufs; k++) begin
+      if (k != int'(AiSelN)) write_value(3'(k), {MaxWords{$urandom(), $urandom()}}, MaxWords);
+    end
+    write_value(3'd0, value, 16);
+    run_cmd(AI_INV, 2, 3'd1, 3'd0, 3'd0, flag, cycles);
+    run_cmd(AI_N0, 1, 3'd0, 3'd0, 3'd0, flag, cycles);
+    read_value(3'd2, 1, value);
+    if (nonzero_registers(1'b0) == 0) fail("nothing to clear before CLEAR");
+
+    cmd = '{op: AI_CLEAR, words: LenW'(1), dst: 3'd0, a: 3'd0, b: 3'd0};
+    @(negedge clk);
+    ctl.cmd       = cmd;
+    ctl.cmd_valid = 1'b1;
+    @(posedge clk);
+    while (!ctl.cmd_ready) @(posedge clk);
+    @(negedge clk);
+    ctl.cmd_valid = second_clear;
+    cycles = 0;
+    waited = 0;
+    forever begin
+      ctl.abort = 1'b0;
+      foreach (abort_at[k]) if (abort_at[k] == cycles) ctl.abort = 1'b1;
+      @(posedge clk);
+      cycles++;
+      if (ctl.done) break;
+      if (!ctl.busy) begin
+        fail($sformatf("CLEAR ended without done after %0d cycles", cycles));
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    ctl.abort = 1'b0;
+    commands++;
+    record_cycles(AI_CLEAR, 1, cycles);
+    if (nonzero_words() != 0) fail($sformatf("%0d buffer words not zero after CLEAR", nonzero_words()));
+    if (nonzero_registers(1'b1) != 0) fail("registers not zero after CLEAR");
+
+    // A second CLEAR held meanwhile has been taken in the cycle of done, and
+    // it runs to its own done.
+    if (second_clear) begin
+      ctl.cmd_valid = 1'b0;
+      if (!ctl.busy) fail("second CLEAR not taken");
+      while (!ctl.done && waited < int'(Watchdog)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!ctl.done || waited > int'(MaxWords) + 7) fail("second CLEAR gave no done in time");
+      commands++;
+      if (nonzero_words() != 0) fail("buffer words not zero after the second CLEAR");
+    end
+  endtask
+
   // ABORT SWEEP
   // Every op is aborted at each cycle of a short run, or at a stride for the
   // long ones. After each abort no done may follow, the unit must be idle,
@@ -630,7 +765,8 @@ module rpk_addinv_tb;
     test_abort_sweep(AI_CMP, 2, 1);
     test_abort_sweep(AI_ADDP, 3, 1);
     test_abort_sweep(AI_N0, 1, 1);
-    test_abort_sweep(AI_CLEAR, 1, 1);
+    test_clear_abort('{0, 1, 2, 5, 30, 64, 68, 69, 70}, 1'b0);
+    test_clear_abort('{35}, 1'b1);
     test_abort_sweep(AI_R2, 2, 29);
     test_abort_sweep(AI_INV, 2, 31);
 

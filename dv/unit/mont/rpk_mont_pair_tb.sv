@@ -202,14 +202,170 @@ module rpk_mont_pair_tb;
     else $display("chain %s s=%0d product cycles %0d", name, size, first);
   endtask
 
+  // CLEAR CHECKS
+  // Every word that can hold an operand or a result after a product, read
+  // by hierarchical name. The unused pieces of the low-half multiplier are
+  // never written and are left out.
+`define RPK_UNIT_STATE(U) \
+    words.push_back(u_dut.g_unit[U].u_mont.a_in_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.b_in_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.q_in_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.n_in_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.y_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.b_now_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.b_ahead_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.b_capture_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.ab0_hold_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.ab0_hold_q[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.hi_ab_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.hi_qn_q); \
+    words.push_back(WordW'(u_dut.g_unit[U].u_mont.t_top_q)); \
+    words.push_back(u_dut.g_unit[U].u_mont.main_sum_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.main_carry_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.open_sum_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.open_carry_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.main_col_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.open_col_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.col_y_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.x_q[WordW-1:0]); \
+    words.push_back(WordW'(u_dut.g_unit[U].u_mont.x_q[WordW+2:WordW])); \
+    words.push_back(WordW'(u_dut.g_unit[U].u_mont.k_q)); \
+    words.push_back(u_dut.g_unit[U].u_mont.open_low_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.d_q); \
+    for (int k = 0; k < 4; k++) words.push_back(u_dut.g_unit[U].u_mont.fifo_q[k]); \
+    for (int k = 4; k <= 11; k++) words.push_back(u_dut.g_unit[U].u_mont.side_n_q[k]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_t.rdata); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_tn.rdata); \
+    for (int k = 0; k < 4; k++) for (int l = 0; l < 4; l++) begin \
+      words.push_back(WordW'(u_dut.g_unit[U].u_mont.u_mul_ab.piece_q[k][l])); \
+      words.push_back(WordW'(u_dut.g_unit[U].u_mont.u_mul_qn.piece_q[k][l])); \
+      if (k + l < 4) words.push_back(WordW'(u_dut.g_unit[U].u_mont.u_mul_q.piece_q[k][l])); \
+    end \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.sum_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.sum_q[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.carry_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.carry_q[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.low_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.sum_high_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_ab.carry_high_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.ab_prod[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.ab_prod[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.sum_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.sum_q[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.carry_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.carry_q[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.low_q[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.sum_high_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_qn.carry_high_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.qn_prod[WordW-1:0]); \
+    words.push_back(u_dut.g_unit[U].u_mont.qn_prod[2*WordW-1:WordW]); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_q.sum_q); \
+    words.push_back(u_dut.g_unit[U].u_mont.u_mul_q.carry_q); \
+    for (int w = 0; w < int'(MaxWords); w++) begin \
+      memory.push_back(u_dut.g_unit[U].u_mont.u_t.mem[w]); \
+      memory.push_back(u_dut.g_unit[U].u_mont.u_tn.mem[w]); \
+    end
+
+`define RPK_REGION_STATE(R) \
+    for (int w = 0; w < int'(MaxWords); w++) memory.push_back(u_dut.g_region[R].u_region.mem[w]); \
+    words.push_back(u_dut.g_region[R].u_region.rdata); \
+    words.push_back(u_dut.bypass_data_q[R]);
+
+  task automatic check_cleared(input string where);
+    logic [WordW-1:0] words[$];
+    logic [WordW-1:0] memory[$];
+    int unsigned dirty_words = 0, dirty_memory = 0;
+    `RPK_UNIT_STATE(0)
+    `RPK_UNIT_STATE(1)
+    `RPK_REGION_STATE(0)
+    `RPK_REGION_STATE(1)
+    `RPK_REGION_STATE(2)
+    `RPK_REGION_STATE(3)
+    for (int w = 0; w < int'(MaxWords); w++) memory.push_back(u_dut.u_modulus.mem[w]);
+    words.push_back(u_dut.u_modulus.rdata);
+    words.push_back(u_dut.n0_q);
+    words.push_back(u_dut.read_n0_q);
+    words.push_back(u_dut.rdata_q);
+    foreach (words[k]) begin
+      if (words[k] !== '0) begin
+        dirty_words++;
+        $display("register word %0d holds %h after the clear", k, words[k]);
+      end
+    end
+    foreach (memory[k]) if (memory[k] !== '0) dirty_memory++;
+    if (dirty_words != 0 || dirty_memory != 0)
+      fail($sformatf("%s: %0d register words and %0d array words not zero after the clear (%0d and %0d checked)",
+                     where, dirty_words, dirty_memory, words.size(), memory.size()));
+    else
+      $display("clear %s: %0d register words and %0d array words zero", where, words.size(),
+               memory.size());
+  endtask
+
+  // The clear pulse comes in cycle 0, aborts in the listed cycles and a
+  // second clear pulse in cycle second_at (0 for none). A step is held from
+  // cycle 10 on and must wait for the clear to end. The words are checked in
+  // the first cycle after the clear, before that step changes them.
+  task automatic clear_under(input string where, input int unsigned second_at,
+                             input int unsigned abort_at[$], input pair_step_t held);
+    int unsigned length = 0, last = 0;
+    logic taken = 1'b0;
+    next_cycle();
+    ctl.clear = 1'b1;
+    foreach (abort_at[j]) if (abort_at[j] == 0) ctl.abort = 1'b1;
+    for (int unsigned k = 1; k <= MaxWords + 20 && !taken; k++) begin
+      next_cycle();
+      foreach (abort_at[j]) if (abort_at[j] == k) ctl.abort = 1'b1;
+      if (k == second_at) ctl.clear = 1'b1;
+      if (k >= 10) begin
+        ctl.step = held;
+        ctl.step_valid = 1'b1;
+      end
+      #1;
+      if (ctl.clearing) begin
+        length++;
+        last = k;
+      end
+      if (k == MaxWords + 1) check_cleared(where);
+      if (ctl.step_valid && ctl.step_ready) begin
+        if (ctl.clearing) fail("step accepted during the clear");
+        taken = 1'b1;
+        if (steps_accepted < MaxSteps) accept_cycle[steps_accepted] = cycle;
+        steps_accepted++;
+        // A product dropped by the clear gives no product_done.
+        done_expected[0] = done_seen[0] + int'(held.mont0.en);
+        done_expected[1] = done_seen[1] + int'(held.mont1.en);
+      end
+    end
+    if (!taken) fail({where, ": step not taken after the clear"});
+    if (length != MaxWords || last != MaxWords)
+      fail($sformatf("%s: clearing high for %0d cycles up to cycle %0d", where, length, last));
+  endtask
+
   // SCRIPT RUNNER
+  function automatic pair_step_t step_of(input int unsigned field[12]);
+    pair_step_t step;
+    step = '0;
+    step.len_a = LenW'(field[0]);
+    step.len_b = LenW'(field[1]);
+    step.p_region = 2'(field[2]);
+    step.q_region = 2'(field[3]);
+    step.mont0 = '{en: field[4][0], plain: field[5][0], bsrc: bsrc_e'(field[6]), dst: 3'(field[7])};
+    step.mont1 = '{
+        en: field[8][0],
+        plain: field[9][0],
+        bsrc: bsrc_e'(field[10]),
+        dst: 3'(field[11])
+    };
+    return step;
+  endfunction
+
   task automatic run_script(input string path);
     int fd, code;
     string command, rest;
     int unsigned sel, count, value, delay;
     logic [WordW-1:0] word;
     logic [WordW-1:0] words[$];
-    pair_step_t step;
+    int unsigned aborts[$];
     int unsigned field[12];
 
     fd = $fopen(path, "r");
@@ -261,24 +417,7 @@ module rpk_mont_pair_tb;
         stream_words.delete();
       end else if (command == "step") begin
         for (int k = 0; k < 12; k++) code = $fscanf(fd, "%d", field[k]);
-        step = '0;
-        step.len_a = LenW'(field[0]);
-        step.len_b = LenW'(field[1]);
-        step.p_region = 2'(field[2]);
-        step.q_region = 2'(field[3]);
-        step.mont0 = '{
-            en: field[4][0],
-            plain: field[5][0],
-            bsrc: bsrc_e'(field[6]),
-            dst: 3'(field[7])
-        };
-        step.mont1 = '{
-            en: field[8][0],
-            plain: field[9][0],
-            bsrc: bsrc_e'(field[10]),
-            dst: 3'(field[11])
-        };
-        issue_step(step);
+        issue_step(step_of(field));
       end else if (command == "wait") begin
         wait_idle();
       end else if (command == "abort") begin
@@ -300,6 +439,18 @@ module rpk_mont_pair_tb;
         wait_idle();
         ctl.clear = 1'b1;
         wait_idle();
+      end else if (command == "clearunder") begin
+        code = $fscanf(fd, "%d %d", value, count);
+        aborts.delete();
+        for (int unsigned k = 0; k < count; k++) begin
+          code = $fscanf(fd, "%d", delay);
+          aborts.push_back(delay);
+        end
+        for (int k = 0; k < 12; k++) code = $fscanf(fd, "%d", field[k]);
+        clear_under($sformatf("line with %0d aborts", count), value, aborts, step_of(field));
+      end else if (command == "idle") begin
+        code = $fscanf(fd, "%d", delay);
+        repeat (delay) next_cycle();
       end else if (command == "stall") begin
         code = $fscanf(fd, "%d", value);
         stall_until = cycle + 64'(value);
@@ -339,6 +490,7 @@ module rpk_mont_pair_tb;
     run_script({cases, "/mont_control.txt"});
     run_script({cases, "/mont_random.txt"});
     run_script({cases, "/mont_hazard.txt"});
+    run_script({cases, "/mont_clear.txt"});
     wait_idle();
     if (errors == 0) $display("PASS rpk_mont_pair_tb, %0d steps", steps_accepted);
     else begin
