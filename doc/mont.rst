@@ -301,7 +301,8 @@ Verification
 
 The unit testbench drives the pair from the scripts in dv/tests/cases
 (``mont_modular``, ``mont_plain``, ``mont_control``, ``mont_random``,
-``mont_hazard`` and ``mont_clear``), which are written by dv/tests/gen_mont_cases.py from Python
+``mont_hazard``, ``mont_clear``, ``mont_secret_plain`` and ``mont_ladder``),
+which are written by dv/tests/gen_mont_cases.py from Python
 integers and ``pow`` with a fixed seed. ``make -C dv/unit/mont test`` builds
 it with dv/unit/mont/rpk_mont_unit.f and runs it from a random initial state.
 
@@ -326,6 +327,46 @@ The hazard script runs the step pairs that meet on shared state:
 - an abort in each of the first 56 cycles after an s = 3 step is accepted,
   which spans its iterations and its output pass, each followed by a product
   that must be right.
+
+The secret path uses two more step forms, each with its own script:
+
+- ``mont_secret_plain`` runs a one-word B at every s from 1 to 63 into a
+  region (s + 1 words), alternating the instance, and at s = 64 to the
+  stream (65 words) from each instance under random backpressure, once with
+  the stream held off as the output pass starts. It then runs an h x h
+  product into a region for every h from 1 to 32. All-ones operands are
+  used at a few sizes to carry through every word.
+- ``mont_ladder`` runs 16 back-to-back ladder steps with random bits at
+  s = 1, 2, 8 and 11, 16 at s = 16, 10 at s = 17 and 33, and 6 at s = 64.
+  The generator checks its own expected R0 and R1 against
+  ``pow(x, e, N)``.
+
+For every chain, the testbench checks that the time from one accepted step
+to the next is the same for every step, which covers both bit values. The
+ladder figures below come from the ``chain ladder`` lines of
+``make -C dv/unit/mont test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - Ladder step (cycles)
+   * - 1
+     - 23
+   * - 2
+     - 35
+   * - 8
+     - 107
+   * - 11
+     - 143
+   * - 16
+     - 278
+   * - 17
+     - 311
+   * - 33
+     - 1,111
+   * - 64
+     - 4,118
 
 The clear script starts a clear on an idle pair, during a modular step on
 both instances, while a plain product waits on a stalled stream and during

@@ -480,11 +480,101 @@ def clear_cases(rng):
     return script
 
 
+def plain_secret_cases(rng):
+    script = Script("mont_secret_plain.txt")
+    modulus_setup(script, rng, 1)
+    full = (1 << (WORD * 64)) - 1
+
+    script.comment("one-word B at every s, A from either stream, to a region while s + 1 words fit")
+    for s in range(1, 64):
+        a_value = rng.getrandbits(WORD * s) | (1 << (WORD * s - 1))
+        b_value = rng.getrandbits(WORD) | 1
+        if s in (1, 32, 63):
+            a_value, b_value = (1 << (WORD * s)) - 1, MASK
+        a_region, b_region, dst = rng.sample(range(4), 3)
+        script.load_value(a_region, a_value, s)
+        script.load_value(b_region, b_value, 1)
+        if s % 2:
+            units = [OFF, (1, 1, P_SRC, dst)]
+            p_region, q_region = b_region, a_region
+        else:
+            units = [(1, 1, Q_SRC, dst), OFF]
+            p_region, q_region = a_region, b_region
+        script.step(s, 1, p_region, q_region, units)
+        script.cmd("wait")
+        script.check(dst, s + 1)
+
+    script.comment("one-word B at s = 64 to the stream, 65 words, with random backpressure")
+    for unit, (a_value, b_value) in enumerate([(rng.getrandbits(WORD * 64), rng.getrandbits(WORD)),
+                                               (full, MASK)]):
+        script.load_value(0, a_value, 64)
+        script.load_value(1, b_value, 1)
+        if unit == 0:
+            script.step(64, 1, 0, 1, [(1, 1, Q_SRC, STREAM), OFF])
+        else:
+            script.step(64, 1, 1, 0, [OFF, (1, 1, P_SRC, STREAM)])
+    script.comment("the same with the stream held off as the output pass starts")
+    script.load_value(2, rng.getrandbits(WORD * 64), 64)
+    script.load_value(3, rng.getrandbits(WORD), 1)
+    script.cmd("stall 300")
+    script.step(64, 1, 2, 3, [(1, 1, Q_SRC, STREAM), OFF])
+
+    script.comment("h x h words into a region for every h up to 32")
+    for h in range(1, 33):
+        a_region, b_region, dst = rng.sample(range(4), 3)
+        a_value = rng.getrandbits(WORD * h)
+        b_value = rng.getrandbits(WORD * h)
+        if h in (1, 16, 32):
+            a_value = b_value = (1 << (WORD * h)) - 1
+        script.load_value(a_region, a_value, h)
+        script.load_value(b_region, b_value, h)
+        if h % 2:
+            script.step(h, h, a_region, b_region, [(1, 1, Q_SRC, dst), OFF])
+        else:
+            script.step(h, h, b_region, a_region, [OFF, (1, 1, P_SRC, dst)])
+        script.cmd("wait")
+        script.check(dst, 2 * h)
+    return script
+
+
+LADDER_SIZES = (1, 2, 8, 11, 16, 17, 33, 64)
+
+
+def ladder_cases(rng):
+    script = Script("mont_ladder.txt")
+    for s in LADDER_SIZES:
+        modulus = modulus_setup(script, rng, s)
+        r = 1 << (WORD * s)
+        base = rng.randrange(2, modulus)
+        count = 6 if s == 64 else 10 if s > 16 else 16
+        # Both bit values among the measured steps
+        while True:
+            bits = [rng.getrandbits(1) for _ in range(count)]
+            if 0 in bits[:-1] and 1 in bits[:-1]:
+                break
+        script.comment("ladder at s = %d, bits %s" % (s, "".join(str(b) for b in bits)))
+        script.load_value(0, r % modulus, s)
+        script.load_value(1, base * r % modulus, s)
+        for bit in bits:
+            bsrc = Q_SRC if bit else P_SRC
+            script.step(s, 0, 0, 1, [mont_unit(bsrc, 0), mont_unit(bsrc, 1)])
+        script.cmd("measure ladder %d %d" % (s, count))
+        script.cmd("wait")
+        script.check(0, s)
+        script.check(1, s)
+
+        exponent = int("".join(str(b) for b in bits), 2)
+        assert value_of(script.regions[0][:s]) == pow(base, exponent, modulus) * r % modulus
+        assert value_of(script.regions[1][:s]) == pow(base, exponent + 1, modulus) * r % modulus
+    return script
+
+
 def main():
     rng = random.Random(SEED)
     folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases")
     scripts = [modular_cases(rng), plain_cases(rng), control_cases(rng), random_cases(rng),
-               hazard_cases(rng), clear_cases(random.Random(SEED + 1))]
+               hazard_cases(rng), clear_cases(random.Random(SEED + 1)),
+               plain_secret_cases(random.Random(SEED + 2)), ladder_cases(random.Random(SEED + 3))]
     for script in scripts:
         script.write(folder)
 

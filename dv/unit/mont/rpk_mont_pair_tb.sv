@@ -491,6 +491,8 @@ module rpk_mont_pair_tb;
     run_script({cases, "/mont_random.txt"});
     run_script({cases, "/mont_hazard.txt"});
     run_script({cases, "/mont_clear.txt"});
+    run_script({cases, "/mont_secret_plain.txt"});
+    run_script({cases, "/mont_ladder.txt"});
     wait_idle();
     if (errors == 0) $display("PASS rpk_mont_pair_tb, %0d steps", steps_accepted);
     else begin
