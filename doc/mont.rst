@@ -296,6 +296,45 @@ configuration, the slot tokens and the write addresses.
 An instance that runs no step loads zero into its multiplier input
 registers, so its multipliers do not toggle.
 
+Clocking
+--------
+
+The pair has three clock inputs. ``clk`` runs the step control, the slot
+generator, the operand file, the modulus buffer and n0', and must run
+whenever a step, a mover access or a clear is issued. ``mont_clk[0]`` and
+``mont_clk[1]`` run everything inside ``mont0`` and ``mont1``, T and T-N
+included. They must be ``clk`` gated by ``rpk_clock_gate``, with no other
+delay, because signals cross between ``clk`` and each ``mont_clk`` without
+synchronizers.
+
+Instance k needs the edge that ends every cycle in which any of these is
+high, and at least one more edge after the last such cycle:
+
+- ``busy[k]``,
+- ``step_valid`` with ``step.mont<k>.en`` (the accepting cycle),
+- ``clearing``,
+- ``abort``,
+- ``rst_n`` low.
+
+The extra edge drops the ``product_done`` pulse of the last output word
+and, after an abort, loads zero into the multiplier input registers. An
+instance outside these cycles holds no running state. It has no free-running
+counter, its outputs (``busy``, the output stream and ``product_done``) are
+low, and its multiplier input registers hold zero, so its multipliers do not
+toggle when the clock runs either.
+
+Power control enables ``mont_clk[k]`` on the same condition without the
+reset term, plus four cycles. Every gate of the block is open while
+``rst_n`` is low, which covers the reset term. The unit testbench drives
+both clocks through ``rpk_clock_gate`` with exactly that enable, so every
+result of the tests below is computed with gated instances. In the top
+level both clocks are ``clk`` until power control is connected.
+
+We also ran copies of the testbench with other enables. One extra edge
+instead of four passes. No extra edge fails on the ``product_done`` check,
+and an enable without the reset term fails at the first product, because an
+instance that saw no reset edge starts from random state.
+
 Verification
 ------------
 

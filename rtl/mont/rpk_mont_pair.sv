@@ -3,7 +3,8 @@ module rpk_mont_pair
   import rpk_pkg::*;
   import rpk_mont_pkg::*;
 (
-    input logic                clk,
+    input logic                clk,       // control and operand file
+    input logic          [1:0] mont_clk,  // gated clocks of mont0 and mont1
     input logic                rst_n,
           rpk_pair_if.pair     ctl,
           rpk_buf_if.responder buf_port
@@ -364,7 +365,7 @@ module rpk_mont_pair
     rpk_mont #(
         .AFromQ(u == 1)
     ) u_mont (
-        .clk         (clk),
+        .clk         (mont_clk[u]),
         .rst_n       (rst_n),
         .flush       (flush),
         .start       (unit_start[u]),

@@ -192,6 +192,7 @@ module rpk_top
   // MONTGOMERY PAIR
   rpk_mont_pair u_mont_pair (
       .clk     (clk),
+      .mont_clk({clk, clk}),
       .rst_n   (rst_n),
       .ctl     (pair_ctl.pair),
       .buf_port(pair_buf.responder)

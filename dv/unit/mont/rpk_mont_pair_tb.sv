@@ -30,13 +30,52 @@ module rpk_mont_pair_tb;
   // DUT
   rpk_pair_if ctl ();
   rpk_buf_if mover ();
+  logic [1:0] mont_clk;
 
   rpk_mont_pair u_dut (
       .clk     (clk),
+      .mont_clk(mont_clk),
       .rst_n   (rst_n),
       .ctl     (ctl),
       .buf_port(mover)
   );
+
+  // CLOCK GATES
+  // Each instance gets the enable that power control gives it, so any edge
+  // the pair needs outside it shows up as a wrong word or a checker error.
+  // The gates are also open in reset, as every gate of the block is.
+  localparam int unsigned GateHold = 4;
+
+  logic [1:0] gate_want, gate_en;
+  int unsigned gate_hold[2];
+  longint unsigned gated_cycles[2];
+
+  always_comb begin
+    gate_want[0] = ctl.busy[0] || (ctl.step_valid && ctl.step.mont0.en) || ctl.clearing ||
+        ctl.abort;
+    gate_want[1] = ctl.busy[1] || (ctl.step_valid && ctl.step.mont1.en) || ctl.clearing ||
+        ctl.abort;
+    for (int u = 0; u < 2; u++) gate_en[u] = !rst_n || gate_want[u] || gate_hold[u] != 0;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < 2; u++) begin
+      if (!rst_n) gate_hold[u] <= 0;
+      else if (gate_want[u]) gate_hold[u] <= GateHold;
+      else if (gate_hold[u] != 0) gate_hold[u] <= gate_hold[u] - 1;
+      if (!rst_n) gated_cycles[u] <= 0;
+      else if (!gate_en[u]) gated_cycles[u] <= gated_cycles[u] + 1;
+    end
+  end
+
+  for (genvar u = 0; u < 2; u++) begin : g_gate
+    rpk_clock_gate u_gate (
+        .clk    (clk),
+        .en     (gate_en[u]),
+        .test_en(1'b0),
+        .gclk   (mont_clk[u])
+    );
+  end
 
   // STREAM SINK
   logic [WordW-1:0] stream_words[$];
@@ -494,6 +533,9 @@ module rpk_mont_pair_tb;
     run_script({cases, "/mont_secret_plain.txt"});
     run_script({cases, "/mont_ladder.txt"});
     wait_idle();
+    $display("gated cycles since the last reset: mont0 %0d, mont1 %0d of %0d", gated_cycles[0],
+             gated_cycles[1], cycle);
+    if (gated_cycles[0] == 0 || gated_cycles[1] == 0) fail("a clock gate never closed");
     if (errors == 0) $display("PASS rpk_mont_pair_tb, %0d steps", steps_accepted);
     else begin
       $display("FAIL rpk_mont_pair_tb, %0d errors", errors);

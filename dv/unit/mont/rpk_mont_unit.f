@@ -4,6 +4,7 @@ rtl/pkg/rpk_pkg.sv
 rtl/if/rpk_pair_if.sv
 rtl/if/rpk_buf_if.sv
 rtl/wrap/rpk_rf_1r1w.sv
+rtl/wrap/rpk_clock_gate.sv
 -f rtl/mont/rpk_mont.f
 dv/checkers/rpk_mont_checker.sv
 dv/checkers/rpk_mont_pair_checker.sv
