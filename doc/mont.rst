@@ -326,8 +326,8 @@ toggle when the clock runs either.
 Power control enables ``mont_clk[k]`` on the same condition without the
 reset term, plus four cycles. Every gate of the block is open while
 ``rst_n`` is low, which covers the reset term. The unit testbench drives
-both clocks through ``rpk_clock_gate`` with exactly that enable, so every
-result of the tests below is computed with gated instances. In the top
+both clocks through ``rpk_clock_gate`` with that enable and the reset term,
+so every result of the tests below is computed with gated instances. In the top
 level both clocks are ``clk`` until power control is connected.
 
 We also ran copies of the testbench with other enables. One extra edge
@@ -439,6 +439,12 @@ The checkers assert:
 Known limitations
 -----------------
 
+- After an abort, the four extra edges of the gated clock do not flush the
+  whole pipeline. The product register of each 64x64 multiplier and the last
+  stages of the N side pipeline keep words of the aborted step until the
+  instance is clocked again, and the T read register and the column
+  registers keep words of the last product after any step. None of these
+  reaches an output, and the clear that ends every secret job zeroes them.
 - The low words of a plain product leave with the output pass after the
   last iteration, not as each outer iteration finishes. The stream can stall
   for any time and the slot schedule cannot, so the low words are kept in
