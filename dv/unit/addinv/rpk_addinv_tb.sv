@@ -584,7 +584,9 @@ module rpk_addinv_tb;
   // and a second CLEAR arriving while the first one runs. Each abort delay is
   // a cycle count after the CLEAR is taken.
   task automatic test_clear_abort(input int abort_at[$], input logic second_clear);
+    /* verilator lint_off UNUSEDSIGNAL */  // INV and N0 run only to fill the unit
     logic flag;
+    /* verilator lint_on UNUSEDSIGNAL */
     int cycles;
     int waited;
     ai_cmd_t cmd;
