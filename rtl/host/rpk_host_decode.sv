@@ -1,4 +1,4 @@
-// Descriptor decode checks and operand command build of the host interface.
+// Descriptor decode checks, key slot table and operand command build of the host interface.
 module rpk_host_decode
   import rpk_pkg::*;
   import rpk_host_pkg::*;
@@ -12,6 +12,12 @@ module rpk_host_decode
     /* verilator lint_on UNUSEDSIGNAL */
     input logic  nonsecure,
 
+    // slot table updates from the scheduler
+    input logic        [NumSlots-1:0] slot_release,
+    input logic                       slot_fill,
+    input logic        [   SlotW-1:0] slot_fill_index,
+    input slot_entry_t                slot_fill_entry,
+
     output logic                    valid,
     output status_e                 status,
     output job_t                    job,
@@ -21,16 +27,24 @@ module rpk_host_decode
 );
 
   // KEY SLOT TABLE
-  // Nothing loads a slot in this build, so the table stays empty after reset.
-  /* verilator lint_off UNUSEDSIGNAL */  // type, words and prime are read only by the secret path
   slot_entry_t [NumSlots-1:0] slot_table_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_table_q <= '0;
+    end else begin
+      for (int k = 0; k < NumSlots; k++) begin
+        if (slot_release[k]) slot_table_q[k].valid <= 1'b0;
+        else if (slot_fill && (slot_fill_index == SlotW'(k))) slot_table_q[k] <= slot_fill_entry;
+      end
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is read through slot_empty
+  slot_entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry = slot_table_q[desc.slot];
 
   // OPCODE CLASSES
   logic op_known;
@@ -41,6 +55,11 @@ module rpk_host_decode
   logic op_crt;
   logic op_key_load;
   logic op_zeroize;
+  logic sec_slot;
+  logic exp_in_memory;
+  logic uses_a;
+  logic uses_b;
+  logic uses_n;
 
   assign op_modmul = desc.opcode == OP_MODMUL;
   assign op_pub = desc.opcode == OP_MODEXP_PUB;
@@ -52,20 +71,31 @@ module rpk_host_decode
   assign op_known    = op_modmul || op_pub || op_sec || op_crt || op_modinv || op_key_load ||
       op_zeroize;
 
-  // PRIVILEGE AND SLOT
-  logic flags_bad;
-  logic slot_named;
-  logic privilege_bad;
-  logic slot_empty;
-  logic unsupported;
+  assign sec_slot = op_sec && desc.flags[FlagSlotExp];
+  assign exp_in_memory = op_pub || (op_sec && !desc.flags[FlagSlotExp]);
+  assign uses_a = op_modmul || op_pub || op_sec || op_crt || op_modinv;
+  assign uses_b = op_modmul || exp_in_memory;
+  assign uses_n = op_modmul || exp_in_memory || op_modinv;
 
-  assign flags_bad = (desc.flags & ~FlagsKnown) != '0;
+  // FLAGS, PRIVILEGE AND SLOT
+  logic           flags_bad;
+  logic           slot_named;
+  logic           privilege_bad;
+  logic           slot_empty;
+  logic           slot_mismatch;
+  logic [ LenW:0] bits_words;  // exact ceil(bits/64), also above 4,096
+  logic [BitsW:0] bits_rounded_wide;
+
+  assign flags_bad = ((desc.flags & ~FlagsKnown) != '0) ||
+      (op_sec && desc.flags[FlagBlind] && !desc.flags[FlagSlotExp]);
   assign slot_named = op_crt || (op_sec && desc.flags[FlagSlotExp]);
   assign privilege_bad = nonsecure && (op_key_load || op_zeroize || slot_named);
   assign slot_empty = slot_named && !slot_table_q[desc.slot].valid;
 
-  // Secret opcodes that pass the slot checks are still absent from this build.
-  assign unsupported = op_sec || op_crt || op_key_load || op_zeroize;
+  assign bits_rounded_wide = {1'b0, desc.bits} + (BitsW + 1)'(63);
+  assign bits_words = (LenW + 1)'(bits_rounded_wide >> 6);
+  assign slot_mismatch = slot_named && ((op_crt && !entry.rsa) || (op_sec && entry.rsa) ||
+      (bits_words != {1'b0, entry.words}) || (op_sec && desc.flags[FlagBlind] && !entry.prime));
 
   // SIZES
   logic [    LenW-1:0] words;
@@ -74,6 +104,7 @@ module rpk_host_decode
   logic [ByteLenW-1:0] max_exp_len;
   logic [ByteLenW-1:0] min_out_len;
   logic [   BitsW-1:0] bits_rounded;
+  logic [   BitsW-1:0] min_bits;
   logic                bits_bad;
   logic                ebits_bad;
   logic                len_a_bad;
@@ -89,17 +120,19 @@ module rpk_host_decode
   assign bits_rounded = desc.bits + BitsW'(7);
   assign min_out_len = ByteLenW'(bits_rounded >> 3);
 
-  assign bits_bad = (desc.bits < BitsW'(2)) || (desc.bits > BitsW'(MaxBits));
-  assign ebits_bad = op_pub && ((desc.ebits == '0) || (desc.ebits > BitsW'(MaxBits)));
-  assign len_a_bad = desc.len_a > max_len;
-  assign len_b_bad    = (op_modmul && (desc.len_b > max_len)) ||
-      (op_pub && (desc.len_b > max_exp_len));
-  assign len_n_bad = (desc.len_n == '0) || (desc.len_n > max_len);
-  assign len_out_bad = (desc.len_out < min_out_len) || (desc.len_out > max_len);
+  assign min_bits = (op_key_load && !desc.flags[FlagKeyExp]) ? BitsW'(RsaMinBits) : BitsW'(2);
+  assign bits_bad = !op_zeroize && ((desc.bits < min_bits) || (desc.bits > BitsW'(MaxBits)));
+  assign ebits_bad = (exp_in_memory && ((desc.ebits == '0) || (desc.ebits > BitsW'(MaxBits)))) ||
+      (sec_slot && (desc.ebits != '0));
+  assign len_a_bad = uses_a && (desc.len_a > max_len);
+  assign len_b_bad = (op_modmul && (desc.len_b > max_len)) ||
+      (exp_in_memory && (desc.len_b > max_exp_len));
+  assign len_n_bad = uses_n && ((desc.len_n == '0) || (desc.len_n > max_len));
+  assign len_out_bad = uses_a && ((desc.len_out < min_out_len) || (desc.len_out > max_len));
   assign size_bad = bits_bad || ebits_bad || len_a_bad || len_b_bad || len_n_bad || len_out_bad;
 
   // ADDRESSES
-  logic uses_b;
+  // The output is used exactly where A is.
   logic address_bad;
 
   function automatic logic span_bad(logic [63:0] addr, logic [ByteLenW-1:0] len);
@@ -108,16 +141,15 @@ module rpk_host_decode
     return (addr[63:AxiAw] != '0) || (span_end > {1'b1, {AxiAw{1'b0}}});
   endfunction
 
-  assign uses_b = op_modmul || op_pub;
-  assign address_bad = span_bad(
+  assign address_bad = (uses_a && span_bad(
       desc.addr_a, desc.len_a
-  ) || (uses_b && span_bad(
+  )) || (uses_b && span_bad(
       desc.addr_b, desc.len_b
-  )) || span_bad(
+  )) || (uses_n && span_bad(
       desc.addr_n, desc.len_n
-  ) || span_bad(
+  )) || (uses_a && span_bad(
       desc.addr_out, desc.len_out
-  );
+  ));
 
   // CHECK STAGE
   logic check_valid_q;
@@ -125,7 +157,7 @@ module rpk_host_decode
   logic flags_bad_q;
   logic privilege_bad_q;
   logic slot_empty_q;
-  logic unsupported_q;
+  logic slot_mismatch_q;
   logic size_bad_q;
   logic address_bad_q;
 
@@ -143,7 +175,7 @@ module rpk_host_decode
       flags_bad_q               <= flags_bad;
       privilege_bad_q           <= privilege_bad;
       slot_empty_q              <= slot_empty;
-      unsupported_q             <= unsupported;
+      slot_mismatch_q           <= slot_mismatch;
       size_bad_q                <= size_bad;
       address_bad_q             <= address_bad;
 
@@ -154,16 +186,21 @@ module rpk_host_decode
       job.words                 <= words;
       job.ebits                 <= desc.ebits;
       job.ewords                <= ewords;
+      job.key_ebits             <= op_crt ? entry.ebits : '0;
 
-      load_used                 <= op_modinv ? NumLoads'(3'b101) : NumLoads'(3'b111);
+      load_used[LoadA]          <= uses_a;
+      load_used[LoadB]          <= uses_b;
+      load_used[LoadN]          <= uses_n;
 
+      // RSA_CRT_PRIV splits A into two halves of h words, so word s of an
+      // odd-sized input must read as zero.
       load_cmd[LoadA]           <= '0;
       load_cmd[LoadA].op        <= DMA_LOAD;
       load_cmd[LoadA].nonsecure <= nonsecure;
       load_cmd[LoadA].addr      <= desc.addr_a[AxiAw-1:0];
       load_cmd[LoadA].len       <= desc.len_a;
       load_cmd[LoadA].base      <= WorkA;
-      load_cmd[LoadA].words     <= words;
+      load_cmd[LoadA].words     <= op_crt ? LenW'(half_words(words) << 1) : words;
 
       load_cmd[LoadB]           <= '0;
       load_cmd[LoadB].op        <= DMA_LOAD;
@@ -171,7 +208,7 @@ module rpk_host_decode
       load_cmd[LoadB].addr      <= desc.addr_b[AxiAw-1:0];
       load_cmd[LoadB].len       <= desc.len_b;
       load_cmd[LoadB].base      <= WorkB;
-      load_cmd[LoadB].words     <= op_pub ? ewords : words;
+      load_cmd[LoadB].words     <= exp_in_memory ? ewords : words;
 
       load_cmd[LoadN]           <= '0;
       load_cmd[LoadN].op        <= DMA_LOAD;
@@ -203,7 +240,7 @@ module rpk_host_decode
         else if (flags_bad_q) status <= ST_BAD_FLAGS;
         else if (privilege_bad_q) status <= ST_PRIVILEGE;
         else if (slot_empty_q) status <= ST_SLOT_EMPTY;
-        else if (unsupported_q) status <= ST_UNSUPPORTED;
+        else if (slot_mismatch_q) status <= ST_SLOT_MISMATCH;
         else if (size_bad_q) status <= ST_BAD_SIZE;
         else if (address_bad_q) status <= ST_BAD_ADDRESS;
         else status <= ST_OK;

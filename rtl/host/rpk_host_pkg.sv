@@ -17,11 +17,12 @@ package rpk_host_pkg;
   localparam int unsigned RecordAwDelay = 4;
 
   // GLOBAL REGISTERS
-  typedef enum logic [1:0] {
-    GR_ID          = 2'd0,
-    GR_CAPS        = 2'd1,
-    GR_STATUS      = 2'd2,
-    GR_IRQ_SUMMARY = 2'd3
+  typedef enum logic [2:0] {
+    GR_ID              = 3'd0,
+    GR_CAPS            = 3'd1,
+    GR_STATUS          = 3'd2,
+    GR_IRQ_SUMMARY     = 3'd3,
+    GR_ENTROPY_TIMEOUT = 3'd4
   } global_reg_e;
 
   localparam logic [ApbDw-1:0] IdValue = 32'h5250_4B01;
@@ -70,11 +71,14 @@ package rpk_host_pkg;
 
   // KEY SLOT TABLE
   typedef struct packed {
-    logic            valid;
-    logic            rsa;    // else EXP
-    logic [LenW-1:0] words;
-    logic            prime;
+    logic                 valid;
+    logic                 rsa;    // else EXP
+    logic [LenW-1:0]      words;
+    logic                 prime;  // EXP only
+    logic [KeyEbitsW-1:0] ebits;  // RSA only
   } slot_entry_t;
+
+  localparam int unsigned RsaMinBits = 128;  // RSA KEY_LOAD
 
   // JOB LIFECYCLE
   typedef enum logic [3:0] {
@@ -88,7 +92,8 @@ package rpk_host_pkg;
     S_RECORD     = 4'd7,
     S_DRAIN      = 4'd8,
     S_SWEEP_REQ  = 4'd9,
-    S_SWEEP_WAIT = 4'd10
+    S_SWEEP_WAIT = 4'd10,
+    S_KEY        = 4'd11
   } sched_state_e;
 
 endpackage
