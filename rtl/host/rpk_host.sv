@@ -24,35 +24,45 @@ module rpk_host
 
     rpk_dma_if.host   dma,
     rpk_job_if.host   job,
-    rpk_sweep_if.host sweep
+    rpk_sweep_if.host sweep,
+    rpk_key_if.host   key,
+    rpk_pwr_if.host   pwr
 );
 
   // RING STATE
-  logic     [NumRings-1:0]               ring_ready;
-  logic     [NumRings-1:0][   AxiAw-1:0] desc_addr;
-  logic     [NumRings-1:0][   AxiAw-1:0] record_addr;
-  logic     [NumRings-1:0][RingIdxW-1:0] cons;
-  logic     [NumRings-1:0]               phase;
-  logic     [NumRings-1:0]               secure;
-  logic     [NumRings-1:0]               abort_write;
+  logic        [NumRings-1:0]               ring_ready;
+  logic        [NumRings-1:0][   AxiAw-1:0] desc_addr;
+  logic        [NumRings-1:0][   AxiAw-1:0] record_addr;
+  logic        [NumRings-1:0][RingIdxW-1:0] cons;
+  logic        [NumRings-1:0]               phase;
+  logic        [NumRings-1:0]               secure;
+  logic        [NumRings-1:0]               abort_write;
+  logic                                     ring_work;
+  logic        [  CountW-1:0]               entropy_timeout;
 
   // JOB STATE
-  logic                                  job_active;
-  logic     [   RingW-1:0]               job_ring;
-  logic                                  record_done;
-  logic                                  record_response;
-  logic                                  record_error;
+  logic                                     job_active;
+  logic        [   RingW-1:0]               job_ring;
+  logic                                     record_done;
+  logic                                     record_response;
+  logic                                     record_error;
 
   // DECODE
-  logic                                  decode_start;
-  desc_t                                 decode_desc;
-  logic                                  decode_nonsecure;
-  logic                                  decode_valid;
-  status_e                               decode_status;
-  job_t                                  decode_job;
-  logic     [NumLoads-1:0]               load_used;
-  dma_cmd_t [NumLoads-1:0]               load_cmd;
-  dma_cmd_t                              store_cmd;
+  logic                                     decode_start;
+  desc_t                                    decode_desc;
+  logic                                     decode_nonsecure;
+  logic                                     decode_valid;
+  status_e                                  decode_status;
+  job_t                                     decode_job;
+  logic        [NumLoads-1:0]               load_used;
+  dma_cmd_t    [NumLoads-1:0]               load_cmd;
+  dma_cmd_t                                 store_cmd;
+
+  // KEY SLOT TABLE
+  logic        [NumSlots-1:0]               slot_release;
+  logic                                     slot_fill;
+  logic        [   SlotW-1:0]               slot_fill_index;
+  slot_entry_t                              slot_fill_entry;
 
   rpk_host_regs u_regs (
       .clk             (clk),
@@ -81,12 +91,15 @@ module rpk_host
       .phase           (phase),
       .secure          (secure),
       .abort_write     (abort_write),
+      .ring_work       (ring_work),
+      .entropy_timeout (entropy_timeout),
       .irq             (irq)
   );
 
   rpk_host_sched u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
+      .hold            (pwr.hold),
       .ring_ready      (ring_ready),
       .desc_addr       (desc_addr),
       .record_addr     (record_addr),
@@ -108,23 +121,39 @@ module rpk_host
       .load_used       (load_used),
       .load_cmd        (load_cmd),
       .store_cmd       (store_cmd),
+      .slot_release    (slot_release),
+      .slot_fill       (slot_fill),
+      .slot_fill_index (slot_fill_index),
+      .slot_fill_entry (slot_fill_entry),
+      .entropy_timeout (entropy_timeout),
       .dma             (dma),
       .job             (job),
-      .sweep           (sweep)
+      .sweep           (sweep),
+      .key             (key)
   );
 
   rpk_host_decode u_decode (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (decode_start),
-      .desc     (decode_desc),
-      .nonsecure(decode_nonsecure),
-      .valid    (decode_valid),
-      .status   (decode_status),
-      .job      (decode_job),
-      .load_used(load_used),
-      .load_cmd (load_cmd),
-      .store_cmd(store_cmd)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (decode_start),
+      .desc           (decode_desc),
+      .nonsecure      (decode_nonsecure),
+      .slot_release   (slot_release),
+      .slot_fill      (slot_fill),
+      .slot_fill_index(slot_fill_index),
+      .slot_fill_entry(slot_fill_entry),
+      .valid          (decode_valid),
+      .status         (decode_status),
+      .job            (decode_job),
+      .load_used      (load_used),
+      .load_cmd       (load_cmd),
+      .store_cmd      (store_cmd)
   );
+
+  // POWER HANDSHAKE
+  // Quiet falls in the cycle after a pick, so power control must sample it
+  // only while hold is high, when no pick can happen.
+  assign pwr.quiet = !job_active && dma.idle && !sweep.busy && sweep.boot_done && !psel;
+  assign pwr.work  = ring_work;
 
 endmodule

@@ -37,6 +37,9 @@ module rpk_host_regs
     output logic [NumRings-1:0]               phase,
     output logic [NumRings-1:0]               secure,
     output logic [NumRings-1:0]               abort_write,
+    output logic                              ring_work,    // a ring that can run has a descriptor
+
+    output logic [CountW-1:0] entropy_timeout,
 
     output logic irq
 );
@@ -53,6 +56,7 @@ module rpk_host_regs
   logic [NumRings-1:0][RingIdxW-1:0] cons_q;
   logic [NumRings-1:0][IrqW-1:0] irq_status_q;
   logic [NumRings-1:0][IrqW-1:0] irq_enable_q;
+  logic [CountW-1:0] entropy_timeout_q;
   logic irq_q;
 
   logic [NumRings-1:0] active;
@@ -78,15 +82,16 @@ module rpk_host_regs
   global_reg_e             global_sel;
   logic                    mapped;
 
-  assign access        = psel && penable && rst_n;
+  assign access = psel && penable && rst_n;
   assign secure_access = !nonsecure_access;
-  assign aligned       = paddr[1:0] == 2'b00;
-  assign global_hit    = paddr[11:4] == 8'h00;
-  assign ring_hit      = paddr[11:8] == RingPage;
-  assign ring_sel      = paddr[7:6];
-  assign reg_sel       = ring_reg_e'(paddr[5:2]);
-  assign global_sel    = global_reg_e'(paddr[3:2]);
-  assign mapped        = aligned && (global_hit || (ring_hit && (paddr[5:2] <= RR_RING_STATUS)));
+  assign aligned = paddr[1:0] == 2'b00;
+  assign global_hit = paddr[11:5] == 7'h00;
+  assign ring_hit = paddr[11:8] == RingPage;
+  assign ring_sel = paddr[7:6];
+  assign reg_sel = ring_reg_e'(paddr[5:2]);
+  assign global_sel = global_reg_e'(paddr[4:2]);
+  assign mapped        = aligned && ((global_hit && (paddr[4:2] <= GR_ENTROPY_TIMEOUT)) ||
+      (ring_hit && (paddr[5:2] <= RR_RING_STATUS)));
 
   // WRITE CHECKS
   logic ring_blocked;
@@ -111,7 +116,7 @@ module rpk_host_regs
     if (pstrb != 4'b1111) begin
       write_bad = 1'b1;
     end else if (global_hit) begin
-      write_bad = 1'b1;
+      write_bad = (global_sel != GR_ENTROPY_TIMEOUT) || !secure_access;
     end else begin
       unique case (reg_sel)
         RR_DESC_BASE_LO, RR_DESC_BASE_HI, RR_CPL_BASE_LO, RR_CPL_BASE_HI: write_bad = locked;
@@ -158,6 +163,17 @@ module rpk_host_regs
       record_event[r]     = record_done && active[r];
     end
   end
+
+  // ENTROPY TIMEOUT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entropy_timeout_q <= '0;
+    end else if (write_ok && global_hit) begin
+      entropy_timeout_q <= pwdata;
+    end
+  end
+
+  assign entropy_timeout = entropy_timeout_q;
 
   // RING REGISTERS
   always_ff @(posedge clk) begin
@@ -242,7 +258,7 @@ module rpk_host_regs
     read_value = '0;
     if (global_hit) begin
       unique case (global_sel)
-        GR_ID:   read_value = IdValue;
+        GR_ID: read_value = IdValue;
         GR_CAPS: read_value = CapsValue;
         GR_STATUS: begin
           read_value[StatusSweep] = sweep_busy || !boot_done;
@@ -254,6 +270,7 @@ module rpk_host_regs
             read_value[r] = ring_irq[r] && (secure_access || !secure_q[r]);
           end
         end
+        GR_ENTROPY_TIMEOUT: read_value = entropy_timeout_q;
         default: read_value = '0;
       endcase
     end else begin
@@ -309,11 +326,16 @@ module rpk_host_regs
   end
 
   // SCHEDULER VIEW
+  logic [NumRings-1:0] ring_waiting;
+
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
-      ring_ready[r] = enable_q[r] && !halted_q[r] && (prod_q[r] != cons_q[r]) && !stop_now[r];
+      ring_waiting[r] = enable_q[r] && !halted_q[r] && (prod_q[r] != cons_q[r]);
+      ring_ready[r]   = ring_waiting[r] && !stop_now[r];
     end
   end
+
+  assign ring_work   = |ring_waiting;
 
   assign desc_addr   = desc_addr_q;
   assign record_addr = record_addr_q;

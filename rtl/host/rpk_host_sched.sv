@@ -7,6 +7,7 @@ module rpk_host_sched
     input logic rst_n,
 
     // ring state
+    input logic                              hold,         // power control: fetch nothing new
     input logic [NumRings-1:0]               ring_ready,
     input logic [NumRings-1:0][   AxiAw-1:0] desc_addr,
     input logic [NumRings-1:0][   AxiAw-1:0] record_addr,
@@ -33,9 +34,18 @@ module rpk_host_sched
     input  dma_cmd_t [NumLoads-1:0] load_cmd,
     input  dma_cmd_t                store_cmd,
 
+    // key slot table
+    output logic        [NumSlots-1:0] slot_release,
+    output logic                       slot_fill,
+    output logic        [   SlotW-1:0] slot_fill_index,
+    output slot_entry_t                slot_fill_entry,
+
+    input logic [CountW-1:0] entropy_timeout,
+
     rpk_dma_if.host   dma,
     rpk_job_if.host   job,
-    rpk_sweep_if.host sweep
+    rpk_sweep_if.host sweep,
+    rpk_key_if.host   key
 );
 
   sched_state_e             state_q;
@@ -61,7 +71,7 @@ module rpk_host_sched
 
   logic start_job;
 
-  assign start_job = (state_q == S_IDLE) && sweep.boot_done && pick_valid;
+  assign start_job = (state_q == S_IDLE) && sweep.boot_done && !hold && pick_valid;
 
   // JOB CONTEXT
   logic [   RingW-1:0] ring_q;
@@ -95,9 +105,11 @@ module rpk_host_sched
   logic committed;
   logic aborting_q;
   logic abort_hit;
+  logic in_sweep;
 
   assign committed = (state_q == S_RECORD) && dma.record_issued;
   assign abort_hit = active_q && abort_write[ring_q] && !aborting_q && !committed;
+  assign in_sweep  = (state_q == S_SWEEP_REQ) || (state_q == S_SWEEP_WAIT);
 
   // DMA COMMAND PORT
   dma_cmd_t             cmd_q;
@@ -165,6 +177,16 @@ module rpk_host_sched
   assign decode_desc      = desc_q;
   assign decode_nonsecure = nonsecure_q;
 
+  // JOB CLASS
+  logic class_key_load;
+  logic class_zeroize;
+  logic class_secret;
+
+  assign class_key_load = decode_job.opcode == OP_KEY_LOAD;
+  assign class_zeroize = decode_job.opcode == OP_ZEROIZE;
+  assign class_secret   = (decode_job.opcode == OP_MODEXP_SEC) ||
+      (decode_job.opcode == OP_RSA_CRT_PRIV);
+
   // CYCLE COUNT
   logic [CountW-1:0] cycles_q;
   logic [CountW-1:0] cycles_next;
@@ -191,6 +213,7 @@ module rpk_host_sched
   logic                 job_abort_q;
   logic    [CountW-1:0] products0_q;
   logic    [CountW-1:0] products1_q;
+  logic    [CountW-1:0] trng_timeout_q;
   status_e              job_status;
 
   assign job_status = job.status;
@@ -216,18 +239,44 @@ module rpk_host_sched
   // lowest remaining load, in the order A, B, N
   assign load_pick = loads_left_q & (~loads_left_q + NumLoads'(1));
 
+  // KEY PORT
+  logic                   key_start;
+  logic                   key_start_q;
+  logic                   key_issued_q;  // the job's key load has been started
+  logic                   key_ended_q;  // and its done has been seen
+  logic                   key_abort_q;
+
+  // OUTCOME AND SWEEPS
+  // An outcome is kept here while the sweeps it owes run before its record.
+  status_e                final_status_q;
+  status_e                final_status_d;
+  logic                   final_write_q;
+  logic                   final_write_d;
+  logic    [         1:0] final_resp_q;
+  logic    [         1:0] final_resp_d;
+  logic                   outcome;
+  logic                   sweep_work_q;
+  logic                   sweep_work_d;
+  logic                   sweep_slot_q;
+  logic                   sweep_slot_d;
+  logic                   sweep_all_q;
+  logic                   sweep_all_d;
+  logic                   sweep_owed;
+  logic                   sweep_issue;
+  sweep_e                 sweep_kind_q;
+  sweep_e                 sweep_kind_d;
+  logic    [NumSlots-1:0] release_d;
+  logic                   fill_d;
+
   // RECORD
-  record_t record_next;
-  status_e record_status;
-  logic    record_bus_write;
-  logic [1:0] record_bus_resp;
+  record_t                record_next;
 
   always_comb begin
     record_next           = '0;
-    record_next.status    = record_status;
+    record_next.status    = final_status_d;
     record_next.phase     = phase_q;
-    record_next.bus_write = record_bus_write;
-    record_next.bus_resp  = record_bus_resp;
+    record_next.bus_write = final_write_d;
+    record_next.bus_resp  = final_resp_d;
     record_next.index     = index_q;
     record_next.cycles    = record_cycles;
     record_next.products0 = products0_q;
@@ -250,10 +299,28 @@ module rpk_host_sched
     cmd_next.nonsecure = nonsecure_q;
     loads_left_d       = loads_left_q;
     seq_start          = 1'b0;
+    key_start          = 1'b0;
     record_done        = 1'b0;
-    record_status      = ST_OK;
-    record_bus_write   = 1'b0;
-    record_bus_resp    = RespOkay;
+    outcome            = 1'b0;
+    final_status_d     = final_status_q;
+    final_write_d      = final_write_q;
+    final_resp_d       = final_resp_q;
+    sweep_work_d       = sweep_work_q;
+    sweep_slot_d       = sweep_slot_q;
+    sweep_all_d        = sweep_all_q;
+    sweep_issue        = 1'b0;
+    sweep_kind_d       = sweep_kind_q;
+    release_d          = '0;
+    fill_d             = 1'b0;
+
+    // An abort that finds the job in its sweeps lets them run on and only
+    // changes the record. It owes a work sweep unless one is running.
+    if (abort_hit && in_sweep) begin
+      final_status_d = ST_ABORTED;
+      final_write_d  = 1'b0;
+      final_resp_d   = RespOkay;
+      if (!((state_q == S_SWEEP_WAIT) && (sweep_kind_q == SWEEP_WORK))) sweep_work_d = 1'b1;
+    end
 
     unique case (state_q)
       S_IDLE: begin
@@ -270,10 +337,10 @@ module rpk_host_sched
       S_FETCH: begin
         if (dma.done) begin
           if (dma.err) begin
-            record_status    = ST_BUS_ERROR;
-            record_bus_write = dma.err_write;
-            record_bus_resp  = dma.err_resp;
-            state_d          = S_RECORD;
+            outcome        = 1'b1;
+            final_status_d = ST_BUS_ERROR;
+            final_write_d  = dma.err_write;
+            final_resp_d   = dma.err_resp;
           end else begin
             state_d = S_DECODE;
           end
@@ -283,10 +350,23 @@ module rpk_host_sched
       S_DECODE: begin
         if (decode_valid) begin
           if (decode_status != ST_OK) begin
-            record_status = decode_status;
-            state_d       = S_RECORD;
+            outcome        = 1'b1;
+            final_status_d = decode_status;
+          end else if (class_key_load) begin
+            state_d = S_KEY;
+          end else if (class_zeroize) begin
+            outcome        = 1'b1;
+            final_status_d = ST_OK;
+            if (decode_job.flags[FlagAll]) begin
+              sweep_all_d = 1'b1;
+              release_d   = '1;
+            end else begin
+              sweep_slot_d               = 1'b1;
+              release_d[decode_job.slot] = 1'b1;
+            end
           end else begin
             loads_left_d = load_used;
+            sweep_work_d = class_secret;
             state_d      = S_LOAD;
           end
         end
@@ -303,10 +383,10 @@ module rpk_host_sched
           end
         end else if (!cmd_valid_q && (pending_q == '0)) begin
           if (error_seen_q) begin
-            record_status    = ST_BUS_ERROR;
-            record_bus_write = error_write_q;
-            record_bus_resp  = error_resp_q;
-            state_d          = S_RECORD;
+            outcome        = 1'b1;
+            final_status_d = ST_BUS_ERROR;
+            final_write_d  = error_write_q;
+            final_resp_d   = error_resp_q;
           end else begin
             state_d = S_START;
           end
@@ -327,20 +407,40 @@ module rpk_host_sched
             cmd_next = store_cmd;
             state_d  = S_STORE;
           end else begin
-            record_status = job_status;
-            state_d       = S_RECORD;
+            outcome        = 1'b1;
+            final_status_d = job_status;
           end
         end
       end
 
       S_STORE: begin
         if (!cmd_valid_q && (pending_q == '0)) begin
+          outcome = 1'b1;
           if (error_seen_q) begin
-            record_status    = ST_BUS_ERROR;
-            record_bus_write = error_write_q;
-            record_bus_resp  = error_resp_q;
+            final_status_d = ST_BUS_ERROR;
+            final_write_d  = error_write_q;
+            final_resp_d   = error_resp_q;
+          end else begin
+            final_status_d = ST_OK;
           end
-          state_d = S_RECORD;
+        end
+      end
+
+      S_KEY: begin
+        if (!key_issued_q) begin
+          if (!key.busy) begin
+            key_start                  = 1'b1;
+            release_d[decode_job.slot] = 1'b1;
+          end
+        end else if (key.done) begin
+          outcome = 1'b1;
+          if (key.ok) begin
+            fill_d         = 1'b1;
+            final_status_d = ST_OK;
+          end else begin
+            sweep_slot_d   = 1'b1;
+            final_status_d = ST_KEY_FORMAT;
+          end
         end
       end
 
@@ -352,25 +452,58 @@ module rpk_host_sched
       end
 
       S_DRAIN: begin
-        if (!dma_abort_q && !job_abort_q && !seq_running_q && !cmd_valid_q && (pending_q == '0))
-        begin
+        if (!dma_abort_q && !job_abort_q && !key_abort_q && !seq_running_q && !cmd_valid_q &&
+            (pending_q == '0)) begin
           state_d = S_SWEEP_REQ;
         end
       end
 
       S_SWEEP_REQ: begin
-        if (!sweep.busy) state_d = S_SWEEP_WAIT;
+        if (!sweep.busy) begin
+          sweep_issue = 1'b1;
+          state_d     = S_SWEEP_WAIT;
+          if (sweep_slot_d) begin
+            sweep_kind_d = SWEEP_SLOT;
+            sweep_slot_d = 1'b0;
+          end else if (sweep_all_d) begin
+            sweep_kind_d = SWEEP_ALL;
+            sweep_all_d  = 1'b0;
+          end else begin
+            sweep_kind_d = SWEEP_WORK;
+            sweep_work_d = 1'b0;
+          end
+        end
       end
 
       S_SWEEP_WAIT: begin
         if (sweep_seen_q && !sweep.busy) begin
-          record_status = ST_ABORTED;
-          state_d       = S_RECORD;
+          state_d = sweep_owed ? S_SWEEP_REQ : S_RECORD;
         end
       end
 
       default: state_d = S_IDLE;
     endcase
+
+    // An outcome goes to its record, or first to the sweeps it owes.
+    if (outcome) state_d = sweep_owed ? S_SWEEP_REQ : S_RECORD;
+
+    if (abort_hit && !in_sweep) begin
+      cmd_load       = 1'b0;
+      seq_start      = 1'b0;
+      key_start      = 1'b0;
+      record_done    = 1'b0;
+      loads_left_d   = '0;
+      fill_d         = 1'b0;
+      release_d      = '0;
+      final_status_d = ST_ABORTED;
+      final_write_d  = 1'b0;
+      final_resp_d   = RespOkay;
+      sweep_work_d   = 1'b1;
+      sweep_slot_d   = sweep_slot_q || key_issued_q;
+      sweep_all_d    = sweep_all_q;
+      if (key_issued_q) release_d[decode_job.slot] = 1'b1;
+      state_d = S_DRAIN;
+    end
 
     // Every state that enters S_RECORD loads the record command on the way.
     if ((state_d == S_RECORD) && (state_q != S_RECORD)) begin
@@ -382,15 +515,11 @@ module rpk_host_sched
       cmd_next.len       = 16'd16;
       cmd_next.record    = record_next;
     end
-
-    if (abort_hit) begin
-      cmd_load     = 1'b0;
-      seq_start    = 1'b0;
-      record_done  = 1'b0;
-      loads_left_d = '0;
-      state_d      = S_DRAIN;
-    end
   end
+
+  // The sweep flags of this cycle decide, so an outcome that adds one goes to
+  // the sweeps at once.
+  assign sweep_owed = sweep_work_d || sweep_slot_d || sweep_all_d;
 
   assign record_error = dma.err;
   assign record_response = (state_q == S_RECORD) && dma.done;
@@ -407,12 +536,32 @@ module rpk_host_sched
       job_abort_q    <= 1'b0;
       sweep_req_q    <= 1'b0;
       sweep_seen_q   <= 1'b0;
+      sweep_kind_q   <= SWEEP_WORK;
+      sweep_work_q   <= 1'b0;
+      sweep_slot_q   <= 1'b0;
+      sweep_all_q    <= 1'b0;
+      final_status_q <= ST_OK;
+      final_write_q  <= 1'b0;
+      final_resp_q   <= RespOkay;
+      key_start_q    <= 1'b0;
+      key_issued_q   <= 1'b0;
+      key_ended_q    <= 1'b0;
+      key_abort_q    <= 1'b0;
+      trng_timeout_q <= '0;
       decode_start_q <= 1'b0;
     end else begin
       state_q        <= state_d;
       loads_left_q   <= loads_left_d;
       start_q        <= seq_start;
-      sweep_req_q    <= (state_q == S_SWEEP_REQ) && !sweep.busy;
+      sweep_req_q    <= sweep_issue;
+      sweep_kind_q   <= sweep_kind_d;
+      sweep_work_q   <= sweep_work_d;
+      sweep_slot_q   <= sweep_slot_d;
+      sweep_all_q    <= sweep_all_d;
+      final_status_q <= start_job ? ST_OK : final_status_d;
+      final_write_q  <= start_job ? 1'b0 : final_write_d;
+      final_resp_q   <= start_job ? RespOkay : final_resp_d;
+      key_start_q    <= key_start;
 
       // Start decode a cycle after the fetch ends, because the descriptor
       // can arrive in the same cycle as the done pulse.
@@ -427,8 +576,20 @@ module rpk_host_sched
       if (seq_start) seq_running_q <= 1'b1;
       else if (job.done) seq_running_q <= 1'b0;
 
+      // The routine reads the timeout for the whole job, so it is taken once.
+      if (seq_start) trng_timeout_q <= entropy_timeout;
+
       if (abort_hit && seq_running_q && !job.done) job_abort_q <= 1'b1;
       else if (job.done) job_abort_q <= 1'b0;
+
+      if (start_job) key_issued_q <= 1'b0;
+      else if (key_start) key_issued_q <= 1'b1;
+
+      if (start_job) key_ended_q <= 1'b0;
+      else if (key_issued_q && key.done) key_ended_q <= 1'b1;
+
+      if (abort_hit && key_issued_q && !key_ended_q && !key.done) key_abort_q <= 1'b1;
+      else if (key.done) key_abort_q <= 1'b0;
 
       if (abort_hit && dma_busy) dma_abort_q <= 1'b1;
       else if (dma.idle && (pending_q == '0) && !cmd_valid_q) dma_abort_q <= 1'b0;
@@ -438,18 +599,40 @@ module rpk_host_sched
     end
   end
 
+  // SLOT TABLE
+  always_comb begin
+    slot_fill_entry       = '0;
+    slot_fill_entry.valid = 1'b1;
+    slot_fill_entry.rsa   = !decode_job.flags[FlagKeyExp];
+    slot_fill_entry.words = decode_job.words;
+    slot_fill_entry.prime = decode_job.flags[FlagKeyExp] && decode_job.flags[FlagPrime];
+    slot_fill_entry.ebits = decode_job.flags[FlagKeyExp] ? '0 : key.ebits;
+  end
+
+  assign slot_release     = release_d;
+  assign slot_fill        = fill_d;
+  assign slot_fill_index  = decode_job.slot;
+
   // OUTPUTS
-  assign job.params   = decode_job;
-  assign job.start    = start_q;
-  assign job.abort    = job_abort_q;
+  assign job.params       = decode_job;
+  assign job.trng_timeout = trng_timeout_q;
+  assign job.start        = start_q;
+  assign job.abort        = job_abort_q;
 
-  assign sweep.req    = sweep_req_q;
-  assign sweep.kind   = SWEEP_WORK;
-  assign sweep.slot   = '0;
+  assign key.start        = key_start_q;
+  assign key.slot         = decode_job.slot;
+  assign key.kind         = decode_job.flags[FlagKeyExp] ? KEY_EXP : KEY_RSA;
+  assign key.words        = decode_job.words;
+  assign key.prime        = decode_job.flags[FlagKeyExp] && decode_job.flags[FlagPrime];
+  assign key.abort        = key_abort_q;
 
-  assign decode_start = decode_start_q;
+  assign sweep.req        = sweep_req_q;
+  assign sweep.kind       = sweep_kind_q;
+  assign sweep.slot       = decode_job.slot;
 
-  assign job_active   = active_q;
-  assign job_ring     = ring_q;
+  assign decode_start     = decode_start_q;
+
+  assign job_active       = active_q;
+  assign job_ring         = ring_q;
 
 endmodule

@@ -114,7 +114,9 @@ module rpk_top
       .irq    (irq),
       .dma    (dma_ctl.host),
       .job    (job.host),
-      .sweep  (sweep.host)
+      .sweep  (sweep.host),
+      .key    (key_ctl.host),
+      .pwr    (pwr_ctl.host)
   );
 
   // DMA
@@ -218,6 +220,8 @@ module rpk_top
       .d    (qreqn),
       .q    (qreqn_sync)
   );
+
+  assign pwr_ctl.hold = 1'b0;
 
   assign qacceptn = 1'b1;
   assign qdeny    = ~qreqn_sync;

@@ -7,6 +7,8 @@ SOURCES := \
 	$(ROOT)/rtl/if/rpk_dma_if.sv \
 	$(ROOT)/rtl/if/rpk_job_if.sv \
 	$(ROOT)/rtl/if/rpk_sweep_if.sv \
+	$(ROOT)/rtl/if/rpk_key_if.sv \
+	$(ROOT)/rtl/if/rpk_pwr_if.sv \
 	$(ROOT)/rtl/host/rpk_host_pkg.sv \
 	$(ROOT)/rtl/host/rpk_host_regs.sv \
 	$(ROOT)/rtl/host/rpk_host_decode.sv \

@@ -9,6 +9,7 @@ module rpk_host_tb
   // BENCH SETTINGS
   localparam int unsigned BootSweepCycles = 1024;
   localparam int unsigned WorkSweepCycles = 1024;
+  localparam int unsigned SlotSweepCycles = 128;
   localparam int unsigned Watchdog = 2_000_000;
   localparam longint unsigned RingBase = 64'h00_8000_0000;
   localparam longint unsigned CplBase = 64'h00_9000_0000;
@@ -67,6 +68,8 @@ module rpk_host_tb
   rpk_dma_if dma ();
   rpk_job_if seq ();
   rpk_sweep_if sweep ();
+  rpk_key_if key ();
+  rpk_pwr_if pwr ();
 
   rpk_host u_host (
       .clk    (clk),
@@ -84,7 +87,9 @@ module rpk_host_tb
       .irq    (irq),
       .dma    (dma.host),
       .job    (seq.host),
-      .sweep  (sweep.host)
+      .sweep  (sweep.host),
+      .key    (key.host),
+      .pwr    (pwr.host)
   );
 
   // MEMORY
@@ -290,8 +295,20 @@ module rpk_host_tb
   end
 
   // SWEEP MODEL
+  // Every request is logged with the cycle in which busy falls again.
+  typedef struct {
+    sweep_e          kind;
+    logic [2:0]      slot;
+    longint unsigned req;
+    longint unsigned ended;
+  } sweep_log_t;
+
   int sweep_count;
   int sweep_reqs;
+  int work_sweep_cycles;
+  int slot_sweep_cycles;
+  int all_sweep_cycles;
+  sweep_log_t sweep_log[$];
 
   assign sweep.busy = sweep_count != 0;
 
@@ -301,15 +318,85 @@ module rpk_host_tb
       sweep.boot_done <= 1'b0;
     end else begin
       if (sweep_count == 1 && !sweep.boot_done) sweep.boot_done <= 1'b1;
+      if (sweep_count == 1 && sweep_log.size() != 0) sweep_log[sweep_log.size()-1].ended = cyc + 1;
       if (sweep.req) begin
-        check(sweep.kind == SWEEP_WORK && sweep.slot == '0, "an abort requests SWEEP_WORK");
-        sweep_count <= WorkSweepCycles;
+        unique case (sweep.kind)
+          SWEEP_WORK: sweep_count <= work_sweep_cycles;
+          SWEEP_SLOT: sweep_count <= slot_sweep_cycles;
+          default:    sweep_count <= all_sweep_cycles;
+        endcase
+        sweep_log.push_back('{sweep.kind, sweep.slot, cyc, 0});
         sweep_reqs++;
       end else if (sweep_count != 0) begin
         sweep_count <= sweep_count - 1;
       end
     end
   end
+
+  // KEY PORT MODEL
+  // A load ends after a planned number of cycles with the planned outcome, or
+  // a few cycles after abort. The result fields carry noise outside done.
+  typedef struct {
+    logic [2:0]      slot;
+    key_type_e       kind;
+    logic [6:0]      words;
+    logic            prime;
+    longint unsigned cycle;
+  } key_log_t;
+
+  logic key_plan_ok;
+  logic [KeyEbitsW-1:0] key_plan_ebits;
+  int key_plan_cycles;
+  int key_count;
+  int key_abort_count;
+  int key_aborts;
+  logic key_busy_q;
+  key_log_t key_log[$];
+
+  assign key.busy = key_busy_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_busy_q <= 1'b0;
+      key.done   <= 1'b0;
+      key.ok     <= 1'b0;
+      key.ebits  <= '0;
+    end else begin
+      key.done  <= 1'b0;
+      key.ok    <= 1'($urandom);
+      key.ebits <= KeyEbitsW'($urandom);
+      if (key.start) begin
+        check(!key_busy_q, "key start while the key port is busy");
+        key_busy_q      <= 1'b1;
+        key_count       <= key_plan_cycles;
+        key_abort_count <= 3;
+        key_log.push_back('{key.slot, key.kind, key.words, key.prime, cyc});
+      end else if (key_busy_q) begin
+        if (key.abort) begin
+          if (key_abort_count == 0) begin
+            key_busy_q <= 1'b0;
+            key.done   <= 1'b1;
+            key.ok     <= 1'b0;
+            key_aborts++;
+          end else begin
+            key_abort_count <= key_abort_count - 1;
+          end
+        end else if (key_count == 0) begin
+          key_busy_q <= 1'b0;
+          key.done   <= 1'b1;
+          key.ok     <= key_plan_ok;
+          key.ebits  <= key_plan_ebits;
+        end else begin
+          key_count <= key_count - 1;
+        end
+      end
+    end
+  end
+
+  // POWER CONTROL
+  logic hold;
+
+  assign pwr.hold = hold;
 
   // INTERFACE MONITORS
   longint unsigned t_fetch;
@@ -571,7 +658,8 @@ module rpk_host_tb
     $display("test: register rules");
 
     // unmapped, unaligned and read-only
-    rd(12'h010, data, 0, 1);
+    rd(12'h014, data, 0, 1);
+    rd(12'h01C, data, 0, 1);
     rd(12'h0FC, data, 0, 1);
     rd(12'h200, data, 0, 1);
     rd(ring_reg(1, 12'h30), data, 0, 1);
@@ -835,7 +923,7 @@ module rpk_host_tb
     cases.push_back('{desc, 1, ST_BAD_FLAGS, "flags before privilege"});
     desc = '0;
     desc.opcode = OP_MODEXP_SEC;
-    cases.push_back('{desc, 1, ST_UNSUPPORTED, "MODEXP_SEC without slot non-secure"});
+    cases.push_back('{desc, 1, ST_BAD_SIZE, "MODEXP_SEC without slot non-secure"});
     desc = '0;
     desc.opcode = OP_RSA_CRT_PRIV;
     desc.slot = 3'd5;
@@ -848,14 +936,14 @@ module rpk_host_tb
     desc = '0;
     desc.opcode = OP_MODEXP_SEC;
     desc.flags = 8'h01;
-    cases.push_back('{desc, 2, ST_UNSUPPORTED, "MODEXP_SEC without slot secure"});
+    cases.push_back('{desc, 2, ST_BAD_FLAGS, "MODEXP_SEC BLIND without slot secure"});
     desc = '0;
     desc.opcode = OP_KEY_LOAD;
-    cases.push_back('{desc, 2, ST_UNSUPPORTED, "KEY_LOAD secure"});
+    cases.push_back('{desc, 2, ST_BAD_SIZE, "KEY_LOAD secure bits 0"});
     desc = '0;
     desc.opcode = OP_ZEROIZE;
     desc.flags = 8'h08;
-    cases.push_back('{desc, 2, ST_UNSUPPORTED, "ZEROIZE secure"});
+    cases.push_back('{desc, 2, ST_OK, "ZEROIZE ALL secure"});
     desc = modmul(256, 64'h1000);
     desc.bits = 13'd1;
     cases.push_back('{desc, 1, ST_BAD_SIZE, "bits 1"});
@@ -950,6 +1038,9 @@ module rpk_host_tb
         check(count_ops(mark, DMA_LOAD) == 0, {item.name, ": no LOAD after a reject"});
         check(count_ops(mark, DMA_STORE) == 0, {item.name, ": no STORE after a reject"});
         check(seq_starts == starts, {item.name, ": no sequencer start after a reject"});
+      end else if (item.desc.opcode == OP_ZEROIZE) begin
+        check(seq_starts == starts && count_ops(mark, DMA_LOAD) == 0, {
+              item.name, ": ZEROIZE runs no load and no sequencer"});
       end else begin
         check(seq_starts == starts + 1, {item.name, ": sequencer started"});
       end
@@ -1115,6 +1206,7 @@ module rpk_host_tb
             status
             ));
       check(sweep_reqs == reqs + 1, "one work sweep per abort");
+      check(sweep_log[sweep_log.size()-1].kind == SWEEP_WORK, "an abort sweeps the working half");
     end else begin
       check(status == ST_OK, $sformatf(
             "abort at %0d after the commit point at %0d keeps OK (is %02h)", t_abort, t_aw, status
@@ -1293,6 +1385,911 @@ module rpk_host_tb
     check(count_ops(mark, DMA_RECORD) == 0, "a reset drops the job without a record");
   endtask
 
+  // SPECIFICATION MODEL
+  // Slot state and decode statuses as the interface note gives them. The
+  // model is updated by the outcomes it predicts, never by the design.
+  typedef struct {
+    logic            full;
+    logic            rsa;
+    int              words;
+    logic            prime;
+    logic [KeyEbitsW-1:0] ebits;
+  } slot_model_t;
+
+  slot_model_t slot_model[NumSlots];
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic logic spec_span_bad(longint unsigned addr, int len);
+    if (addr >> 40 != 0) return 1'b1;
+    return (addr + 64'(len)) > (64'd1 << 40);
+  endfunction
+
+  function automatic status_e spec_status(desc_t desc, logic nonsecure);
+    logic [7:0] op;
+    logic [7:0] flags;
+    logic named;
+    logic exp_in_memory;
+    logic uses_a;
+    logic uses_b;
+    logic uses_n;
+    int s;
+    int min_bits;
+    int limit_b;
+    slot_model_t slot;
+    int bits;
+    int ebits;
+    int len_a;
+    int len_b;
+    int len_n;
+    int len_out;
+    bits = int'(desc.bits);
+    ebits = int'(desc.ebits);
+    len_a = int'(desc.len_a);
+    len_b = int'(desc.len_b);
+    len_n = int'(desc.len_n);
+    len_out = int'(desc.len_out);
+    op = desc.opcode;
+    flags = desc.flags;
+    if (op < 8'd1 || op > 8'd7) return ST_BAD_OPCODE;
+    if (flags[7:6] != 0) return ST_BAD_FLAGS;
+    if (op == OP_MODEXP_SEC && flags[FlagBlind] && !flags[FlagSlotExp]) return ST_BAD_FLAGS;
+    named = op == OP_RSA_CRT_PRIV || (op == OP_MODEXP_SEC && flags[FlagSlotExp]);
+    if (nonsecure && (op == OP_KEY_LOAD || op == OP_ZEROIZE || named)) return ST_PRIVILEGE;
+    s = ceil_div(bits, 64);
+    if (named) begin
+      slot = slot_model[desc.slot];
+      if (!slot.full) return ST_SLOT_EMPTY;
+      if (op == OP_RSA_CRT_PRIV && !slot.rsa) return ST_SLOT_MISMATCH;
+      if (op == OP_MODEXP_SEC && slot.rsa) return ST_SLOT_MISMATCH;
+      if (slot.words != s) return ST_SLOT_MISMATCH;
+      if (op == OP_MODEXP_SEC && flags[FlagBlind] && !slot.prime) return ST_SLOT_MISMATCH;
+    end
+    if (op != OP_ZEROIZE) begin
+      min_bits = (op == OP_KEY_LOAD && !flags[FlagKeyExp]) ? 128 : 2;
+      if (bits < min_bits || bits > 4096) return ST_BAD_SIZE;
+    end
+    exp_in_memory = op == OP_MODEXP_PUB || (op == OP_MODEXP_SEC && !flags[FlagSlotExp]);
+    if (exp_in_memory && (ebits < 1 || ebits > 4096)) return ST_BAD_SIZE;
+    if (op == OP_MODEXP_SEC && flags[FlagSlotExp] && ebits != 0) return ST_BAD_SIZE;
+    uses_a = op inside {OP_MODMUL, OP_MODEXP_PUB, OP_MODEXP_SEC, OP_RSA_CRT_PRIV, OP_MODINV};
+    uses_b = op == OP_MODMUL || exp_in_memory;
+    uses_n = uses_b || op == OP_MODINV;
+    limit_b = (op == OP_MODMUL) ? 8 * s : 8 * ceil_div(ebits, 64);
+    if (uses_a && len_a > 8 * s) return ST_BAD_SIZE;
+    if (uses_b && len_b > limit_b) return ST_BAD_SIZE;
+    if (uses_n && (len_n == 0 || len_n > 8 * s)) return ST_BAD_SIZE;
+    if (uses_a && (len_out < ceil_div(bits, 8) || len_out > 8 * s))
+      return ST_BAD_SIZE;
+    if (uses_a && spec_span_bad(desc.addr_a, len_a)) return ST_BAD_ADDRESS;
+    if (uses_b && spec_span_bad(desc.addr_b, len_b)) return ST_BAD_ADDRESS;
+    if (uses_n && spec_span_bad(desc.addr_n, len_n)) return ST_BAD_ADDRESS;
+    if (uses_a && spec_span_bad(desc.addr_out, len_out)) return ST_BAD_ADDRESS;
+    return ST_OK;
+  endfunction
+
+  // JOB RUNNER
+  // Runs one descriptor on a ring and checks everything the specification
+  // says about its commands, key port use, sweeps and record.
+  typedef struct {
+    status_e seq_status;  // sequencer outcome of a compute job
+    logic    key_ok;  // key port outcome of a KEY_LOAD
+    logic [KeyEbitsW-1:0] key_ebits;
+  } job_plan_t;
+
+  int job_runs;
+
+  task automatic run_job(int ring, desc_t desc, job_plan_t plan, output status_e got,
+                         input string name = "");
+    int mark;
+    int starts;
+    int sweeps;
+    int keys;
+    int index;
+    logic nonsecure;
+    status_e decoded;
+    status_e expected;
+    logic [7:0] op;
+    logic secret;
+    logic compute;
+    int s;
+    int h;
+    dma_cmd_t cmd;
+    record_t rec;
+    longint unsigned record_cycle;
+    job_t job;
+
+    op = desc.opcode;
+    nonsecure = !(ring == 2);
+    decoded = spec_status(desc, nonsecure);
+    secret = op == OP_MODEXP_SEC || op == OP_RSA_CRT_PRIV;
+    compute = secret || op inside {OP_MODMUL, OP_MODEXP_PUB, OP_MODINV};
+    s = ceil_div(int'(desc.bits), 64);
+    h = ceil_div(s, 2);
+    expected = decoded;
+    if (decoded == ST_OK) begin
+      if (compute) expected = plan.seq_status;
+      if (op == OP_KEY_LOAD && !plan.key_ok) expected = ST_KEY_FORMAT;
+    end
+    seq_status_plan = plan.seq_status;
+    key_plan_ok = plan.key_ok;
+    key_plan_ebits = plan.key_ebits;
+
+    mark = log_mark();
+    starts = seq_starts;
+    sweeps = sweep_log.size();
+    keys = key_log.size();
+    index = prod_shadow[ring];
+    post(ring, desc);
+    doorbell(ring);
+    wait_cons(ring, prod_shadow[ring]);
+    wait_idle();
+    job_runs++;
+
+    rec = get_record(cpl_base_of[ring] + 16 * index);
+    got = status_e'(rec.status);
+    check(got == expected, $sformatf("%s: status %02h, expected %02h (decode %02h)", name, got,
+                                     expected, decoded));
+    check(count_ops(mark, DMA_FETCH) == 1 && count_ops(mark, DMA_RECORD) == 1, {
+          name, ": one FETCH and one RECORD"});
+    record_cycle = 0;
+    for (int i = mark; i < cmd_log.size(); i++) begin
+      if (cmd_log[i].cmd.op == DMA_RECORD) record_cycle = cmd_log[i].cycle;
+    end
+
+    // rejected at decode
+    if (decoded != ST_OK) begin
+      check(count_ops(mark, DMA_LOAD) == 0 && count_ops(mark, DMA_STORE) == 0, {
+            name, ": no LOAD or STORE after a reject"});
+      check(seq_starts == starts, {name, ": no sequencer start after a reject"});
+      check(key_log.size() == keys, {name, ": no key port start after a reject"});
+      check(sweep_log.size() == sweeps, {name, ": no sweep after a reject"});
+      check(rec.products0 == 0 && rec.products1 == 0, {name, ": zero products after a reject"});
+      return;
+    end
+
+    // key port use
+    if (op == OP_KEY_LOAD) begin
+      check(key_log.size() == keys + 1, {name, ": one key port start"});
+      if (key_log.size() == keys + 1) begin
+        check(key_log[keys].slot == desc.slot && key_log[keys].words == 7'(s) &&
+                  key_log[keys].kind == (desc.flags[FlagKeyExp] ? KEY_EXP : KEY_RSA) &&
+                  key_log[keys].prime == (desc.flags[FlagKeyExp] && desc.flags[FlagPrime]), {
+              name, ": key port slot, kind, words and prime"});
+      end
+    end else begin
+      check(key_log.size() == keys, {name, ": key port started only by KEY_LOAD"});
+    end
+
+    // operand commands
+    if (compute) begin
+      check(seq_starts == starts + 1, {name, ": sequencer started"});
+      job = seq_job_log[seq_job_log.size()-1];
+      check(job.opcode == opcode_e'(desc.opcode) && job.flags == desc.flags &&
+                job.slot == desc.slot && job.bits == desc.bits && job.words == 7'(s), {
+            name, ": job fields"});
+      if (op == OP_RSA_CRT_PRIV) begin
+        check(job.key_ebits == slot_model[desc.slot].ebits, $sformatf(
+              "%s: key_ebits %0d, expected the slot's %0d", name, job.key_ebits,
+              slot_model[desc.slot].ebits));
+      end
+      if (op == OP_MODINV) begin
+        check(count_ops(mark, DMA_LOAD) == 2, {name, ": MODINV loads A and N"});
+      end else if (op == OP_RSA_CRT_PRIV || (op == OP_MODEXP_SEC && desc.flags[FlagSlotExp])) begin
+        check(count_ops(mark, DMA_LOAD) == 1, {name, ": a slot job loads A only"});
+        cmd = nth_op(mark, DMA_LOAD, 0);
+        check(cmd.base == WorkA && cmd.addr == 40'(desc.addr_a) && cmd.len == desc.len_a, {
+              name, ": LOAD A fields"});
+        check(cmd.words == 7'((op == OP_RSA_CRT_PRIV) ? 2 * h : s), $sformatf(
+              "%s: LOAD A zero-fills %0d words", name, cmd.words));
+      end else begin
+        check(count_ops(mark, DMA_LOAD) == 3, {name, ": A, B and N loaded"});
+        cmd = nth_op(mark, DMA_LOAD, 1);
+        check(cmd.base == WorkB && cmd.words == 7'(
+              (op == OP_MODMUL) ? s : ceil_div(int'(desc.ebits), 64)), {name, ": LOAD B words"});
+      end
+      check(count_ops(mark, DMA_STORE) == ((plan.seq_status == ST_OK) ? 1 : 0), {
+            name, ": STORE only on OK"});
+    end else begin
+      check(count_ops(mark, DMA_LOAD) == 0 && count_ops(mark, DMA_STORE) == 0, {
+            name, ": no operand traffic"});
+      check(seq_starts == starts, {name, ": no sequencer start"});
+      check(rec.products0 == 0 && rec.products1 == 0, {name, ": zero products"});
+    end
+
+    // sweeps, each ended before the record was sent
+    if (secret) begin
+      check(sweep_log.size() == sweeps + 1 && sweep_log[sweeps].kind == SWEEP_WORK, {
+            name, ": one work sweep"});
+    end else if (op == OP_ZEROIZE) begin
+      check(sweep_log.size() == sweeps + 1, {name, ": one vault sweep"});
+      if (sweep_log.size() == sweeps + 1) begin
+        if (desc.flags[FlagAll]) check(sweep_log[sweeps].kind == SWEEP_ALL, {name, ": SWEEP_ALL"});
+        else
+          check(sweep_log[sweeps].kind == SWEEP_SLOT && sweep_log[sweeps].slot == desc.slot, {
+                name, ": SWEEP_SLOT of the named slot"});
+      end
+    end else if (op == OP_KEY_LOAD && !plan.key_ok) begin
+      check(sweep_log.size() == sweeps + 1 && sweep_log[sweeps].kind == SWEEP_SLOT &&
+                sweep_log[sweeps].slot == desc.slot, {name, ": KEY_FORMAT sweeps the slot"});
+    end else begin
+      check(sweep_log.size() == sweeps, {name, ": no sweep"});
+    end
+    for (int i = sweeps; i < sweep_log.size(); i++) begin
+      check(sweep_log[i].ended != 0 && sweep_log[i].ended <= record_cycle, $sformatf(
+            "%s: sweep ended at %0d, record sent at %0d", name, sweep_log[i].ended, record_cycle));
+    end
+
+    // slot state
+    if (op == OP_KEY_LOAD) begin
+      slot_model[desc.slot].full = plan.key_ok;
+      slot_model[desc.slot].rsa = !desc.flags[FlagKeyExp];
+      slot_model[desc.slot].words = s;
+      slot_model[desc.slot].prime = desc.flags[FlagKeyExp] && desc.flags[FlagPrime];
+      slot_model[desc.slot].ebits = desc.flags[FlagKeyExp] ? '0 : plan.key_ebits;
+    end
+    if (op == OP_ZEROIZE) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        if (desc.flags[FlagAll] || k == int'(desc.slot)) slot_model[k].full = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic desc_t key_load(int slot, int bits, logic exp_key, logic prime);
+    desc_t desc;
+    desc = '0;
+    desc.opcode = OP_KEY_LOAD;
+    desc.slot = 3'(slot);
+    desc.bits = 13'(bits);
+    desc.flags[FlagKeyExp] = exp_key;
+    desc.flags[FlagPrime] = prime;
+    desc.addr_a = 64'hFFFF_0000_0000_0000;  // unused, must not be checked
+    return desc;
+  endfunction
+
+  function automatic desc_t zeroize(int slot, logic all);
+    desc_t desc;
+    desc = '0;
+    desc.opcode = OP_ZEROIZE;
+    desc.slot = 3'(slot);
+    desc.flags[FlagAll] = all;
+    desc.bits = 13'h1FFF;  // unused, must not be checked
+    return desc;
+  endfunction
+
+  function automatic desc_t secret_slot(logic [7:0] opcode, int slot, int bits, logic [7:0] flags,
+                                        longint unsigned data);
+    desc_t desc;
+    desc = modmul(bits, data);
+    desc.opcode = opcode;
+    desc.slot = 3'(slot);
+    desc.flags = flags;
+    desc.len_b = 16'hFFFF;  // unused, must not be checked
+    desc.addr_b = 64'hFFFF_FFFF_FFFF_FFFF;
+    desc.len_n = 16'd0;
+    desc.addr_n = 64'hFFFF_FFFF_FFFF_FFFF;
+    return desc;
+  endfunction
+
+  function automatic job_plan_t plan_of(status_e seq_status, logic key_ok = 1,
+                                        int key_ebits = 17);
+    job_plan_t plan;
+    plan.seq_status = seq_status;
+    plan.key_ok = key_ok;
+    plan.key_ebits = KeyEbitsW'(key_ebits);
+    return plan;
+  endfunction
+
+  // BASELINE SLOTS
+  // slot 1 RSA-2048 with a 17-bit e, slot 2 EXP s = 4, slot 3 prime EXP
+  // s = 4, slot 4 RSA-128 with a 2-bit e, the others empty
+  typedef struct {
+    logic full;
+    int   bits;
+    logic exp_key;
+    logic prime;
+    int   ebits;
+  } slot_setup_t;
+
+  slot_setup_t baseline[NumSlots];
+
+  task automatic restore_slots();
+    status_e got;
+    for (int k = 0; k < NumSlots; k++) begin
+      if (!baseline[k].full && slot_model[k].full) begin
+        run_job(2, zeroize(k, 0), plan_of(ST_OK), got, $sformatf("restore: empty slot %0d", k));
+      end else if (baseline[k].full && (!slot_model[k].full ||
+                   slot_model[k].words != ceil_div(baseline[k].bits, 64) ||
+                   slot_model[k].rsa == baseline[k].exp_key ||
+                   slot_model[k].prime != baseline[k].prime ||
+                   (!baseline[k].exp_key && slot_model[k].ebits != 7'(baseline[k].ebits)))) begin
+        run_job(2, key_load(k, baseline[k].bits, baseline[k].exp_key, baseline[k].prime),
+                plan_of(ST_OK, 1, baseline[k].ebits), got, $sformatf("restore: load slot %0d", k));
+      end
+    end
+  endtask
+
+  task automatic fast_sweeps();
+    work_sweep_cycles = 40;
+    slot_sweep_cycles = 12;
+    all_sweep_cycles  = 60;
+  endtask
+
+  task automatic real_sweeps();
+    work_sweep_cycles = WorkSweepCycles;
+    slot_sweep_cycles = SlotSweepCycles;
+    all_sweep_cycles  = WorkSweepCycles;
+  endtask
+
+  task automatic secure_rings_setup();
+    ring_setup(1, 10, 1'b0);
+    ring_setup(2, 10, 1'b1);
+    ring_enable(1, 1'b0);
+    ring_enable(2, 1'b1);
+  endtask
+
+  task automatic secure_rings_off();
+    wr(ring_reg(1, OffCtrl), 32'h0);
+    wr(ring_reg(2, OffCtrl), 32'h2);
+    wr(ring_reg(1, OffIrqStatus), 32'h3);
+    wr(ring_reg(2, OffIrqStatus), 32'h3);
+  endtask
+
+  task automatic test_entropy_timeout();
+    logic [31:0] data;
+    logic error;
+    $display("test: ENTROPY_TIMEOUT register");
+    rd_check(12'h010, 32'h0);
+    rd_check(12'h010, 32'h0, 1'b1);
+    wr(12'h010, 32'h1234_5678, 1'b1, 1'b1);
+    rd_check(12'h010, 32'h0);
+    wr(12'h010, 32'hDEAD_BEEF);
+    rd_check(12'h010, 32'hDEAD_BEEF);
+    rd_check(12'h010, 32'hDEAD_BEEF, 1'b1);
+    apb(1'b1, 12'h010, 32'h1, 1'b0, 4'b1110, data, error);
+    check(error, "partial strobe write of ENTROPY_TIMEOUT gives pslverr");
+    rd_check(12'h010, 32'hDEAD_BEEF);
+    wr(12'h012, 32'h0, 1'b0, 1'b1);
+    rd_check(12'h010, 32'hDEAD_BEEF);
+
+    // the job keeps the value it started with
+    ring_setup(0, 2, 1'b0);
+    ring_enable(0, 1'b0);
+    wr(12'h010, 32'd5000);
+    seq_status_plan = ST_OK;
+    seq_cycles_plan = 300;
+    post(0, modmul(256, 64'h3_0000));
+    doorbell(0);
+    while (!seq_running) @(posedge clk);
+    check(seq.trng_timeout == 32'd5000, $sformatf(
+          "job.trng_timeout %0d at start, expected 5000", seq.trng_timeout));
+    wr(12'h010, 32'd7);
+    rd_check(12'h010, 32'd7);
+    idle_cycles(20);
+    check(seq_running && seq.trng_timeout == 32'd5000, "job.trng_timeout held for the job");
+    wait_cons(0, 1);
+    wait_idle();
+    post(0, modmul(256, 64'h3_0000));
+    doorbell(0);
+    while (!seq_running) @(posedge clk);
+    check(seq.trng_timeout == 32'd7, "the next job takes the new value");
+    wait_cons(0, 2);
+    wait_idle();
+    wr(ring_reg(0, OffCtrl), 32'h0);
+    wr(12'h010, 32'h0);
+  endtask
+
+  task automatic test_key_load();
+    status_e got;
+    int aborts;
+    int sweeps;
+    int index;
+    record_t rec;
+    $display("test: KEY_LOAD and ZEROIZE");
+    secure_rings_setup();
+    real_sweeps();
+    key_plan_cycles = 60;
+
+    // loads
+    run_job(2, key_load(1, 2048, 0, 0), plan_of(ST_OK, 1, 17), got, "KEY_LOAD RSA-2048");
+    run_job(2, key_load(3, 200, 1, 1), plan_of(ST_OK, 1, 5), got, "KEY_LOAD prime EXP");
+    run_job(2, key_load(2, 256, 1, 0), plan_of(ST_OK), got, "KEY_LOAD EXP");
+    run_job(2, key_load(4, 128, 0, 1), plan_of(ST_OK, 1, 2), got, "KEY_LOAD RSA-128, PRIME ignored");
+    run_job(2, key_load(5, 127, 0, 0), plan_of(ST_OK), got, "KEY_LOAD RSA-127");
+    run_job(2, key_load(5, 4097, 1, 0), plan_of(ST_OK), got, "KEY_LOAD EXP 4097");
+    run_job(2, key_load(5, 2, 1, 0), plan_of(ST_OK), got, "KEY_LOAD EXP 2 bits");
+    run_job(1, key_load(6, 2048, 0, 0), plan_of(ST_OK), got, "KEY_LOAD non-secure");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 1, 2048, 8'h03, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV on the loaded slot");
+    run_job(2, secret_slot(OP_MODEXP_SEC, 3, 200, 8'h05, 64'h10_0000), plan_of(ST_OK), got,
+            "MODEXP_SEC BLIND on the prime slot");
+
+    // a failed load empties the slot after a slot sweep
+    run_job(2, key_load(1, 2048, 0, 0), plan_of(ST_OK, 0), got, "KEY_LOAD format error");
+    check(got == ST_KEY_FORMAT, "KEY_FORMAT record");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 1, 2048, 8'h00, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV after KEY_FORMAT");
+    check(got == ST_SLOT_EMPTY, "slot empty after KEY_FORMAT");
+
+    // a load into a full slot replaces its key
+    run_job(2, key_load(2, 1024, 0, 0), plan_of(ST_OK, 1, 64), got, "KEY_LOAD RSA over EXP");
+    run_job(2, secret_slot(OP_MODEXP_SEC, 2, 256, 8'h04, 64'h10_0000), plan_of(ST_OK), got,
+            "MODEXP_SEC on a replaced slot");
+    check(got == ST_SLOT_MISMATCH, "replaced slot has the new type");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 2, 1024, 8'h00, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV on the replaced slot");
+
+    // abort during the key stream
+    index = prod_shadow[2];
+    aborts = key_aborts;
+    sweeps = sweep_log.size();
+    key_plan_cycles = 400;
+    key_plan_ok = 1'b1;
+    post(2, key_load(3, 512, 1, 1));
+    doorbell(2);
+    while (!key.busy) @(posedge clk);
+    idle_cycles(30);
+    wr(ring_reg(2, OffAbort), 32'h1);
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    rec = get_record(cpl_base_of[2] + 16 * index);
+    check(rec.status == ST_ABORTED, "KEY_LOAD abort gives ABORTED");
+    check(rec.products0 == 0 && rec.products1 == 0, "KEY_LOAD abort carries zero products");
+    check(key_aborts == aborts + 1, "the key port saw the abort");
+    check(sweep_log.size() == sweeps + 2 && sweep_log[sweeps].kind == SWEEP_SLOT &&
+              sweep_log[sweeps].slot == 3'd3 && sweep_log[sweeps+1].kind == SWEEP_WORK,
+          "aborted KEY_LOAD sweeps its slot, then the working half");
+    slot_model[3].full = 1'b0;
+    ring_enable(2, 1'b1);
+    key_plan_cycles = 60;
+    run_job(2, secret_slot(OP_MODEXP_SEC, 3, 200, 8'h04, 64'h10_0000), plan_of(ST_OK), got,
+            "MODEXP_SEC after an aborted KEY_LOAD");
+    check(got == ST_SLOT_EMPTY, "an aborted KEY_LOAD leaves the slot empty");
+
+    // abort after a good load, before the record's commit point
+    index = prod_shadow[2];
+    sweeps = sweep_log.size();
+    key_plan_cycles = 20;
+    key_plan_ok = 1'b1;
+    key_plan_ebits = 7'd3;
+    post(2, key_load(0, 256, 0, 0));
+    doorbell(2);
+    while (!(key.done && key.ok)) @(posedge clk);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = ring_reg(2, OffAbort);
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    pprot   = 3'b000;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    rec = get_record(cpl_base_of[2] + 16 * index);
+    if (rec.status == ST_ABORTED) begin
+      check(sweep_log.size() == sweeps + 2 && sweep_log[sweeps].kind == SWEEP_SLOT,
+            "abort after a good load sweeps the slot");
+      slot_model[0].full = 1'b0;
+    end else begin
+      check(rec.status == ST_OK, "abort after the commit point keeps OK");
+      slot_model[0] = '{1'b1, 1'b1, 4, 1'b0, 7'd3};
+    end
+    ring_enable(2, 1'b1);
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 0, 256, 8'h00, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV after a late abort of KEY_LOAD");
+
+    // ZEROIZE one slot and all slots
+    run_job(2, zeroize(2, 0), plan_of(ST_OK), got, "ZEROIZE slot 2");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 2, 1024, 8'h00, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV after ZEROIZE");
+    check(got == ST_SLOT_EMPTY, "ZEROIZE empties the slot");
+    run_job(2, zeroize(7, 0), plan_of(ST_OK), got, "ZEROIZE of an empty slot");
+    run_job(1, zeroize(7, 1), plan_of(ST_OK), got, "ZEROIZE non-secure");
+    run_job(2, zeroize(7, 1), plan_of(ST_OK), got, "ZEROIZE ALL");
+    for (int k = 0; k < NumSlots; k++) check(!slot_model[k].full, "every slot empty after ALL");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 4, 128, 8'h00, 64'h10_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV after ZEROIZE ALL");
+
+    // an abort of ZEROIZE lets its sweep finish
+    index = prod_shadow[2];
+    sweeps = sweep_log.size();
+    run_job(2, key_load(6, 512, 1, 0), plan_of(ST_OK), got, "KEY_LOAD before an aborted ZEROIZE");
+    sweeps = sweep_log.size();
+    index = prod_shadow[2];
+    post(2, zeroize(6, 0));
+    slot_sweep_cycles = 300;
+    doorbell(2);
+    while (!sweep.busy) @(posedge clk);
+    idle_cycles(10);
+    wr(ring_reg(2, OffAbort), 32'h1);
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    rec = get_record(cpl_base_of[2] + 16 * index);
+    check(rec.status == ST_ABORTED, "aborted ZEROIZE gives ABORTED");
+    check(sweep_log.size() >= sweeps + 1 && sweep_log[sweeps].kind == SWEEP_SLOT &&
+              sweep_log[sweeps].ended != 0 &&
+              sweep_log[sweeps].ended - sweep_log[sweeps].req >= 300,
+          "the ZEROIZE sweep ran to its end");
+    slot_model[6].full = 1'b0;
+    ring_enable(2, 1'b1);
+    real_sweeps();
+    run_job(2, secret_slot(OP_MODEXP_SEC, 6, 512, 8'h04, 64'h10_0000), plan_of(ST_OK), got,
+            "MODEXP_SEC after an aborted ZEROIZE");
+    check(got == ST_SLOT_EMPTY, "aborted ZEROIZE still empties the slot");
+    secure_rings_off();
+  endtask
+
+  task automatic test_secret_jobs();
+    status_e got;
+    status_e outcomes[6] = '{ST_OK, ST_OPERAND_RANGE, ST_VERIFY_FAULT, ST_ENTROPY_TIMEOUT,
+                             ST_NOT_INVERTIBLE, ST_OK};
+    desc_t desc;
+    int index;
+    int sweeps;
+    record_t rec;
+    $display("test: secret jobs");
+    secure_rings_setup();
+    fast_sweeps();
+    seq_cycles_plan = 30;
+    key_plan_cycles = 10;
+    restore_slots();
+
+    // every sequencer outcome sweeps before the record
+    foreach (outcomes[i]) begin
+      run_job(2, secret_slot(OP_RSA_CRT_PRIV, 1, 2048, 8'h03, 64'h20_0000), plan_of(outcomes[i]),
+              got, $sformatf("RSA_CRT_PRIV outcome %02h", outcomes[i]));
+      run_job(2, secret_slot(OP_MODEXP_SEC, 3, 200, 8'h05, 64'h20_0000), plan_of(outcomes[i]),
+              got, $sformatf("MODEXP_SEC slot outcome %02h", outcomes[i]));
+      desc = modexp(1000, 999, 64'h20_0000);
+      desc.opcode = OP_MODEXP_SEC;
+      run_job(1, desc, plan_of(outcomes[i]), got, $sformatf(
+              "MODEXP_SEC memory outcome %02h", outcomes[i]));
+    end
+
+    // odd s: A is zero-filled to 2h words
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 4, 128, 8'h00, 64'h20_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV s = 2");
+    run_job(2, key_load(5, 1000, 0, 0), plan_of(ST_OK, 1, 33), got, "KEY_LOAD RSA s = 16");
+    run_job(2, key_load(5, 900, 0, 0), plan_of(ST_OK, 1, 64), got, "KEY_LOAD RSA s = 15");
+    run_job(2, secret_slot(OP_RSA_CRT_PRIV, 5, 900, 8'h03, 64'h20_0000), plan_of(ST_OK), got,
+            "RSA_CRT_PRIV s = 15");
+
+    // bus errors on the load and the store still sweep
+    fault.delete();
+    desc = secret_slot(OP_RSA_CRT_PRIV, 1, 2048, 8'h03, 64'h21_0000);
+    fault[desc.addr_a] = RespSlverr;
+    index = prod_shadow[2];
+    sweeps = sweep_log.size();
+    seq_status_plan = ST_OK;
+    post(2, desc);
+    doorbell(2);
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    expect_record(2, index, ST_BUS_ERROR, 1'b1, 1'b0, RespSlverr);
+    check(sweep_log.size() == sweeps + 1 && sweep_log[sweeps].kind == SWEEP_WORK,
+          "load bus error of a secret job sweeps");
+    fault.delete();
+    desc = secret_slot(OP_MODEXP_SEC, 2, 256, 8'h04, 64'h22_0000);
+    fault[desc.addr_out] = RespDecerr;
+    index = prod_shadow[2];
+    sweeps = sweep_log.size();
+    post(2, desc);
+    doorbell(2);
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    expect_record(2, index, ST_BUS_ERROR, 1'b1, 1'b1, RespDecerr);
+    check(sweep_log.size() == sweeps + 1 && sweep_log[sweeps].kind == SWEEP_WORK,
+          "store bus error of a secret job sweeps");
+    fault.delete();
+
+    // an abort during the final sweep keeps one work sweep
+    index = prod_shadow[2];
+    sweeps = sweep_log.size();
+    work_sweep_cycles = 400;
+    post(2, secret_slot(OP_MODEXP_SEC, 2, 256, 8'h04, 64'h23_0000));
+    doorbell(2);
+    while (!(sweep.busy && sweep_log.size() > sweeps)) @(posedge clk);
+    idle_cycles(50);
+    wr(ring_reg(2, OffAbort), 32'h1);
+    wait_cons(2, prod_shadow[2]);
+    wait_idle();
+    rec = get_record(cpl_base_of[2] + 16 * index);
+    check(rec.status == ST_ABORTED, "abort in the final sweep gives ABORTED");
+    check(sweep_log.size() == sweeps + 1, $sformatf(
+          "abort in the final sweep adds no sweep (%0d)", sweep_log.size() - sweeps));
+    ring_enable(2, 1'b1);
+    fast_sweeps();
+    secure_rings_off();
+  endtask
+
+  // Every opcode against every kind of slot, with right and wrong sizes, on a
+  // secure and a non-secure ring.
+  task automatic test_decode_matrix();
+    status_e got;
+    desc_t desc;
+    int kinds[$];
+    int slot_bits[NumSlots];
+    int tried;
+    int passed;
+    $display("test: decode matrix");
+    secure_rings_setup();
+    fast_sweeps();
+    seq_cycles_plan = 4;
+    key_plan_cycles = 4;
+    restore_slots();
+    tried  = 0;
+    passed = 0;
+    for (int k = 0; k < NumSlots; k++) slot_bits[k] = baseline[k].full ? baseline[k].bits : 512;
+
+    for (int ring = 1; ring <= 2; ring++) begin
+      for (int slot = 0; slot < 5; slot++) begin
+        for (int variant = 0; variant < 22; variant++) begin
+          for (int size = 0; size < 6; size++) begin
+            int bits;
+            unique case (size)
+              0: bits = slot_bits[slot];
+              1: bits = slot_bits[slot] + 64;
+              2: bits = 1;
+              3: bits = 4097;
+              4: bits = 64 * ceil_div(slot_bits[slot], 64) - 63;
+              default: bits = 127;
+            endcase
+            if (bits < 2) desc = modmul(64, 64'h30_0000);
+            else desc = modmul(bits > 4096 ? 4096 : bits, 64'h30_0000);
+            desc.bits = 13'(bits);
+            desc.slot = 3'(slot);
+            unique case (variant)
+              0: desc.opcode = OP_MODMUL;
+              1: begin
+                desc.opcode = OP_MODEXP_PUB;
+                desc.ebits = 13'd17;
+                desc.len_b = 16'd3;
+              end
+              2: begin
+                desc.opcode = OP_MODEXP_SEC;
+                desc.ebits = 13'd65;
+                desc.len_b = 16'd16;
+              end
+              3: begin
+                desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h04, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'd1;
+                desc.len_out = 16'((ceil_div(bits, 8) > 0) ? ceil_div(bits, 8) : 1);
+              end
+              4: begin
+                desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h05, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'd1;
+                desc.len_out = 16'((ceil_div(bits, 8) > 0) ? ceil_div(bits, 8) : 1);
+              end
+              5: begin
+                desc.opcode = OP_MODEXP_SEC;
+                desc.flags = 8'h01;
+                desc.ebits = 13'd3;
+                desc.len_b = 16'd1;
+              end
+              6, 7: begin
+                desc = secret_slot(OP_RSA_CRT_PRIV, slot, 64, (variant == 7) ? 8'h03 : 8'h00,
+                                   64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
+                desc.len_out = desc.len_a;
+              end
+              8: desc.opcode = OP_MODINV;
+              9: desc = key_load(slot, bits, 0, 0);
+              10: desc = key_load(slot, bits, 1, 1);
+              11: desc = zeroize(slot, 0);
+              12: desc = zeroize(slot, 1);
+              13: desc.opcode = 8'h00;
+              14: desc.opcode = 8'h08;
+              15: begin
+                desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h84, 64'h30_0000);
+                desc.bits = 13'(bits);
+              end
+              16: begin
+                desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h04, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.ebits = 13'd1;
+                desc.len_out = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
+              end
+              17: begin
+                desc = secret_slot(OP_RSA_CRT_PRIV, slot, 64, 8'h00, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'(8 * ceil_div(bits, 64) + 1);
+                desc.len_out = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
+              end
+              18: begin
+                desc = secret_slot(OP_RSA_CRT_PRIV, slot, 64, 8'h00, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'd8;
+                desc.len_out = 16'(8 * ceil_div(bits, 64));
+                desc.addr_out = 64'h100_0000_0000 - 64'(desc.len_out) + 64'd1;
+              end
+              19: begin
+                desc.opcode = OP_MODEXP_SEC;
+                desc.ebits = 13'd0;
+              end
+              20: begin
+                desc.opcode = OP_MODEXP_SEC;
+                desc.ebits = 13'd64;
+                desc.len_b = 16'd9;
+              end
+              default: begin
+                desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h04, 64'h30_0000);
+                desc.bits = 13'(bits);
+                desc.len_a = 16'd8;
+                desc.len_out = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
+                desc.addr_a = 64'h1_0000_0000_0000;
+              end
+            endcase
+            run_job(ring, desc, plan_of(ST_OK, 1, 9 + slot), got, $sformatf(
+                    "matrix ring %0d slot %0d variant %0d size %0d", ring, slot, variant, size));
+            tried++;
+            if (got == ST_OK) passed++;
+            if ((desc.opcode == OP_KEY_LOAD || desc.opcode == OP_ZEROIZE) && got == ST_OK) begin
+              restore_slots();
+            end
+          end
+        end
+      end
+    end
+    $display("  decode matrix: %0d descriptors, %0d passed decode and ran", tried, passed);
+    secure_rings_off();
+  endtask
+
+  // Random descriptors near the size and address limits.
+  task automatic test_random_decode(int count);
+    status_e got;
+    desc_t desc;
+    int bits;
+    int pick;
+    $display("test: random descriptors");
+    secure_rings_setup();
+    fast_sweeps();
+    seq_cycles_plan = 4;
+    key_plan_cycles = 4;
+    restore_slots();
+    for (int i = 0; i < count; i++) begin
+      pick = $urandom_range(9, 0);
+      bits = (pick < 3) ? int'($urandom_range(4100, 0)) :
+          (pick < 6) ? int'(baseline[$urandom_range(4, 1)].bits) + int'($urandom_range(2, 0)) - 1 :
+          int'($urandom_range(300, 60));
+      desc = '0;
+      desc.opcode = 8'($urandom_range(8, 0));
+      desc.flags = 8'($urandom_range(63, 0));
+      if ($urandom_range(15, 0) == 0) desc.flags[7:6] = 2'($urandom_range(3, 1));
+      desc.slot = 3'($urandom_range(5, 0));
+      desc.bits = 13'(bits);
+      desc.ebits = ($urandom_range(3, 0) == 0) ? 13'd0 : 13'($urandom_range(4097, 1));
+      desc.len_a = 16'($urandom_range(8 * ceil_div(bits, 64) + 1, 0));
+      desc.len_b = 16'($urandom_range(8 * ceil_div(int'(desc.ebits), 64) + 1, 0));
+      desc.len_n = 16'($urandom_range(8 * ceil_div(bits, 64) + 1, 0));
+      desc.len_out = 16'($urandom_range(8 * ceil_div(bits, 64) + 1,
+                                        (bits > 8) ? ceil_div(bits, 8) - 1 : 0));
+      desc.addr_a = ($urandom_range(7, 0) == 0) ? 64'h100_0000_0000 - 64'($urandom_range(600, 0))
+          : 64'h40_0000;
+      desc.addr_b = ($urandom_range(7, 0) == 0) ? 64'h100_0000_0000 - 64'($urandom_range(600, 0))
+          : 64'h41_0000;
+      desc.addr_n = ($urandom_range(15, 0) == 0) ? 64'h8000_0000_0000_0000 : 64'h42_0000;
+      desc.addr_out = ($urandom_range(7, 0) == 0) ?
+          64'h100_0000_0000 - 64'($urandom_range(600, 0)) : 64'h43_0000;
+      run_job($urandom_range(2, 1), desc, plan_of(ST_OK, $urandom_range(3, 0) != 0,
+                                                   $urandom_range(64, 1)), got,
+              $sformatf("random descriptor %0d", i));
+      if (desc.opcode == OP_KEY_LOAD || desc.opcode == OP_ZEROIZE) restore_slots();
+    end
+    secure_rings_off();
+  endtask
+
+  // Hold changes away from the clock edge, as power control's flop would.
+  task automatic set_hold(logic value);
+    @(negedge clk);
+    hold = value;
+  endtask
+
+  task automatic test_hold();
+    int mark;
+    logic [31:0] data;
+    $display("test: power hold");
+    ring_setup(0, 3, 1'b0);
+    ring_enable(0, 1'b0);
+    real_sweeps();
+    seq_status_plan = ST_OK;
+    seq_cycles_plan = 200;
+    idle_cycles(2);
+    check(pwr.quiet && !pwr.work, "quiet with no work");
+
+    // no fetch while hold is high, registers work
+    set_hold(1'b1);
+    mark = log_mark();
+    post(0, modmul(256, 64'h5_0000));
+    doorbell(0);
+    idle_cycles(2);
+    check(pwr.work, "work with a descriptor waiting");
+    check(pwr.quiet, "quiet while held with no job");
+    idle_cycles(100);
+    check(count_ops(mark, DMA_FETCH) == 0, "no fetch while hold is high");
+    rd_check(ring_reg(0, OffProd), 32'd1);
+    wr(12'h010, 32'd99);
+    rd_check(12'h010, 32'd99);
+    wr(12'h010, 32'd0);
+    set_hold(1'b0);
+    while (!u_host.job_active) @(posedge clk);
+    @(negedge clk);
+    check(!pwr.quiet, "not quiet with a job open");
+
+    // a job already fetched runs on
+    set_hold(1'b1);
+    post(0, modmul(256, 64'h5_0000));
+    doorbell(0);
+    wait_cons(0, 1);
+    idle_cycles(100);
+    rd_check(ring_reg(0, OffCons), 32'd1);
+    check(count_ops(mark, DMA_FETCH) == 1, "the second job waits for hold to fall");
+    check(pwr.work, "work while the second descriptor waits");
+    idle_cycles(2);
+    check(pwr.quiet, "quiet after the record");
+    set_hold(1'b0);
+    wait_cons(0, 2);
+    wait_idle();
+    idle_cycles(2);
+    check(pwr.quiet && !pwr.work, "quiet and no work at the end");
+
+    // psel alone breaks quiet
+    @(negedge clk);
+    psel = 1'b1;
+    paddr = 12'h000;
+    pwrite = 1'b0;
+    @(posedge clk);
+    check(!pwr.quiet, "not quiet during an APB transfer");
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // a disabled ring has no work
+    post(0, modmul(256, 64'h5_0000));
+    doorbell(0);
+    wr(ring_reg(0, OffCtrl), 32'h0);
+    idle_cycles(2);
+    check(!pwr.work, "a disabled ring has no work");
+    ring_enable(0, 1'b0);
+    wait_cons(0, 3);
+    wait_idle();
+    wr(ring_reg(0, OffCtrl), 32'h0);
+  endtask
+
+  task automatic test_cycles();
+    record_t rec;
+    int seq_cycles_plan_list[4] = '{1, 57, 300, 1000};
+    int index;
+    $display("test: record cycles");
+    ring_setup(0, 2, 1'b0);
+    ring_enable(0, 1'b0);
+    real_sweeps();
+    foreach (seq_cycles_plan_list[i]) begin
+      seq_cycles_plan = seq_cycles_plan_list[i];
+      post(0, modmul(256, 64'h6_0000));
+      doorbell(0);
+      wait_cons(0, (i + 1) % 4);
+      wait_idle();
+      index = i % 4;
+      rec = get_record(cpl_base_of[0] + 64'(16 * index));
+      check(rec.cycles == 32'(t_aw - t_fetch), $sformatf(
+            "cycles %0d, expected %0d from the FETCH request (counted) to the record AWVALID",
+            rec.cycles, t_aw - t_fetch));
+    end
+    wr(ring_reg(0, OffCtrl), 32'h0);
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1312,6 +2309,21 @@ module rpk_host_tb
     seq_aborts = 0;
     sweep_reqs = 0;
     dma_dropped = 0;
+    work_sweep_cycles = WorkSweepCycles;
+    slot_sweep_cycles = SlotSweepCycles;
+    all_sweep_cycles = WorkSweepCycles;
+    key_plan_ok = 1'b1;
+    key_plan_ebits = '0;
+    key_plan_cycles = 20;
+    key_aborts = 0;
+    hold = 1'b0;
+    job_runs = 0;
+    foreach (slot_model[k]) slot_model[k] = '{1'b0, 1'b0, 0, 1'b0, '0};
+    foreach (baseline[k]) baseline[k] = '{1'b0, 512, 1'b0, 1'b0, 0};
+    baseline[1] = '{1'b1, 2048, 1'b0, 1'b0, 17};
+    baseline[2] = '{1'b1, 256, 1'b1, 1'b0, 0};
+    baseline[3] = '{1'b1, 200, 1'b1, 1'b1, 0};
+    baseline[4] = '{1'b1, 128, 1'b0, 1'b0, 2};
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1327,8 +2339,16 @@ module rpk_host_tb
     test_abort();
     test_nonsecure_summary();
     test_abort_doorbell();
+    test_entropy_timeout();
+    test_cycles();
+    test_hold();
+    test_key_load();
+    test_secret_jobs();
+    test_decode_matrix();
+    test_random_decode(400);
     test_reset_mid_job();
 
+    $display("%0d jobs through the decode checks", job_runs);
     $display("%0d checks, %0d failures", checks, errors);
     if (errors == 0) $display("PASS rpk_host_tb");
     else $display("FAIL rpk_host_tb");
