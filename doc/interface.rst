@@ -565,8 +565,11 @@ words, written as one AXI beat.
    * - 0
      - 63:32
      - ``cycles``
-     - Cycles from the descriptor fetch request to the record's AW,
-       saturating.
+     - Cycles from the descriptor fetch request to the record's write. The
+       cycle in which the fetch is requested is counted, and the first cycle
+       with the record's ``AWVALID`` high is not. The fetch is requested 4
+       cycles before the descriptor read's first ``ARVALID``. The count
+       saturates at 2^32 - 1.
    * - 1
      - 31:0
      - ``products0``

@@ -8,6 +8,7 @@
 #define RPK_CAPS                    0x004u
 #define RPK_STATUS                  0x008u
 #define RPK_IRQ_SUMMARY             0x00Cu
+#define RPK_ENTROPY_TIMEOUT         0x010u
 
 #define RPK_ID_VALUE                0x52504B01u
 
@@ -22,6 +23,8 @@
 #define RPK_STATUS_BUSY             0x00000002u
 #define RPK_STATUS_RING_SHIFT       2u
 #define RPK_STATUS_RING_MASK        0x0000000Cu
+
+#define RPK_ENTROPY_TIMEOUT_FOREVER 0u
 
 /* RING REGISTERS */
 #define RPK_NUM_RINGS               4u
@@ -102,6 +105,21 @@
 #define RPK_ST_ENTROPY_TIMEOUT      0x16u
 #define RPK_ST_BUS_ERROR            0x20u
 #define RPK_ST_ABORTED              0x21u
+
+/* KEY SLOTS */
+#define RPK_NUM_SLOTS               8u
+#define RPK_RSA_MIN_BITS            128u
+
+/* Slot header word, written by KEY_LOAD. Software never reads it. */
+#define RPK_SLOT_KIND_SHIFT         0u
+#define RPK_SLOT_KIND_MASK          0x0000000000000003ull
+#define RPK_SLOT_KIND_RSA           1u
+#define RPK_SLOT_KIND_EXP           2u
+#define RPK_SLOT_PRIME              0x0000000000000100ull
+#define RPK_SLOT_WORDS_SHIFT        16u
+#define RPK_SLOT_WORDS_MASK         0x00000000007F0000ull
+#define RPK_SLOT_EBITS_SHIFT        32u
+#define RPK_SLOT_EBITS_MASK         0x0000007F00000000ull
 
 /* AXI RESPONSES IN A RECORD */
 #define RPK_RESP_SLVERR             2u
