@@ -620,7 +620,8 @@ Status codes
      - The slot's type or size disagrees with the opcode and ``bits``.
    * - 0x07
      - ``BAD_FLAGS``
-     - Reserved flag bits set. Flags an opcode does not use are ignored.
+     - Reserved flag bits set, or ``BLIND`` on ``MODEXP_SEC`` without
+       ``SLOT_EXP``. Flags an opcode does not use are ignored.
    * - 0x08
      - ``UNSUPPORTED``
      - Not given by this build. The code is kept for later opcodes.
