@@ -224,6 +224,48 @@ While ``rst_n`` is low, ``km_req`` and ``km_ready`` are held low by
 drops the load without ``done``. ``km_req`` is also masked until
 ``sweep.boot_done``, so a load started during the reset sweep waits for it.
 
+Clearing of key words
+---------------------
+
+Registers that carry key words hold them only while they are in use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``seq_rdata_q``, ``dma_rdata_q``
+     - The word being returned in its ``rvalid`` cycle, zero in every other
+       cycle and in reset.
+   * - ``stage_data_q``
+     - The staged key word until its vault write is granted, then zero. It is
+       also zeroed by an abort and by reset.
+   * - ``piece_nonzero_q``, ``piece_top_q``
+     - Derived from e in the cycle after e is staged, zero otherwise.
+
+Each SRAM macro keeps the last word it read on its output until its next
+read. A vault bank that has returned a word to the sequencer therefore
+reads ``ZeroRow`` (bank row 1,023, which holds words 254 and 255 of slot 7)
+in its first cycle with no sweep, key write or sequencer request, and its
+output is zero from the next cycle on. The scrub read takes no grant away
+from any port, because it runs only on an idle bank. Every slot's words 254
+and 255 stay zero after the reset sweep, because the longest stream ends at
+slot word 225, the tail clear writes only zeros above the stream and the
+vault takes no sequencer writes. Reset also requests a scrub, which runs once
+the reset sweep has left the bank, so a word read before the reset does not
+stay on the output.
+
+We assume that a write leaves the macro output unchanged, as the behavioral
+model of ``rpk_ram_sp`` does. If the ASAP7 macro updates its output on a
+write, a key write or a sweep leaves the old contents of the written row on
+the output. The last row of a sweep and of a key load's tail clear is the
+zero row of the slot, but the header write of a load leaves the previous
+header of that slot on the bank 2 output until the next read.
+
+The working banks get no scrub read, because no row of the working half is
+known to be zero. Their outputs keep the last word read by the DMA or the
+sequencer, which is not a key word but may be a value derived from one.
+
 Assertions
 ----------
 
@@ -245,7 +287,11 @@ Assertions
 * ``key.start`` only while idle, ``busy`` high from the cycle after the start
   up to ``done``, one ``done`` per start, and ``ok`` low after an abort,
 * key-port vault writes only on banks 2 and 3, only inside the slot of the
-  running load, and none in or after an abort cycle of that load.
+  running load, and none in or after an abort cycle of that load,
+* ``seq_port.rdata`` and ``dma_port.rdata`` zero without ``rvalid``, the
+  staging register zero while it is empty, only zeros written to
+  ``ZeroRow`` of the vault banks, and scrub reads only on vault banks, only
+  of ``ZeroRow`` and never together with another source.
 
 Unit testbench
 --------------
@@ -282,7 +328,10 @@ After a failed load it must hold the taken words and the old contents
 elsewhere, and after an abort the last taken word may hold either value.
 Failed and aborted loads are followed by a slot sweep, as the host does.
 Every word taken from the key manager is remembered, and any of them seen
-on the DMA read data fails the run.
+on the DMA read data fails the run. Read data on both ports must be zero
+without ``rvalid``. The vault is read back downwards, so that the last reads
+return headers and key words, and two cycles after every read back both
+vault bank outputs must be zero (read by hierarchical name).
 
 The testbench does not cover the ASAP7 macro mapping of ``rpk_ram_sp``, and
 it does not sweep the vault in the middle of a load, which the host never

@@ -10,12 +10,14 @@ module rpk_spad_checker
     input logic              dma_we,
     input logic [HalfAw-1:0] dma_addr,
     input logic              dma_rvalid,
+    input logic [ WordW-1:0] dma_rdata,
 
     input logic              seq_req,
     input logic              seq_gnt,
     input logic              seq_we,
     input logic [SpadAw-1:0] seq_addr,
     input logic              seq_rvalid,
+    input logic [ WordW-1:0] seq_rdata,
 
     input logic   sweep_req,
     input sweep_e sweep_kind,
@@ -34,9 +36,14 @@ module rpk_spad_checker
 
     input logic             key_write_valid,
     input logic [SlotW-1:0] key_write_slot,
+    input logic             stage_valid,
+    input logic [WordW-1:0] stage_data,
 
     input logic [NumBanks-1:0] bank_ce,
     input logic [NumBanks-1:0] bank_we,
+    input logic [1:0][BankAw-1:0] vault_addr,  // banks 2 and 3
+    input logic [1:0][WordW-1:0] vault_wdata,
+    input logic [NumBanks-1:0] scrub_read,
     input logic [NumBanks-1:0] sweep_banks,
     input logic [NumBanks-1:0] key_hit,
     input logic [NumBanks-1:0] seq_hit,
@@ -170,7 +177,7 @@ module rpk_spad_checker
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_one_source :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {sweep_banks[b], key_hit[b], seq_hit[b], dma_hit[b]}
+        {sweep_banks[b], key_hit[b], seq_hit[b], dma_hit[b], scrub_read[b]}
     ));
     a_sweep_owns_bank :
     assert property (@(posedge clk) disable iff (!rst_n) sweep_banks[b] |-> bank_ce[b] && bank_we[b]);
@@ -188,10 +195,33 @@ module rpk_spad_checker
       (bank_we & VaultBanks) == ((sweep_banks | key_hit) & VaultBanks));
   a_vault_enable_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bank_ce & VaultBanks) == ((sweep_banks | key_hit | (seq_we ? '0 : seq_hit)) & VaultBanks));
+      (bank_ce & VaultBanks) == ((sweep_banks | key_hit | scrub_read | (seq_we ? '0 : seq_hit)) & VaultBanks));
   a_no_seq_vault_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !vault_write_expected |-> !(seq_req && seq_we && seq_addr[SpadAw-1]));
+
+  // CLEARING
+  // Read registers and the staging register hold a word only while it is in
+  // use, and the vault row that scrubs the macro outputs stays zero.
+  localparam logic [BankAw-1:0] ZeroRow = '1;
+
+  a_seq_rdata_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_rvalid |-> seq_rdata == '0);
+  a_dma_rdata_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !dma_rvalid |-> dma_rdata == '0);
+  a_stage_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> stage_data == '0);
+  a_scrub_work :
+  assert property (@(posedge clk) (scrub_read & ~VaultBanks) == '0);
+
+  for (genvar v = 0; v < 2; v++) begin : g_vault
+    a_zero_row_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_we[2+v] && vault_addr[v] == ZeroRow |-> vault_wdata[v] == '0);
+    a_scrub_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_read[2+v] |-> bank_ce[2+v] && !bank_we[2+v] && vault_addr[v] == ZeroRow);
+  end
 
   // SWEEPS
   a_sweep_req_idle :
@@ -238,11 +268,13 @@ bind rpk_spad rpk_spad_checker u_spad_checker (
     .dma_we         (dma_port.we),
     .dma_addr       (dma_port.addr),
     .dma_rvalid     (dma_port.rvalid),
+    .dma_rdata      (dma_port.rdata),
     .seq_req        (seq_port.req),
     .seq_gnt        (seq_port.gnt),
     .seq_we         (seq_port.we),
     .seq_addr       (seq_port.addr),
     .seq_rvalid     (seq_port.rvalid),
+    .seq_rdata      (seq_port.rdata),
     .sweep_req      (sweep.req),
     .sweep_kind     (sweep.kind),
     .sweep_busy     (sweep.busy),
@@ -257,8 +289,13 @@ bind rpk_spad rpk_spad_checker u_spad_checker (
     .key_ok         (key.ok),
     .key_write_valid(key_write_valid),
     .key_write_slot (key_write_addr[HalfAw-1-:SlotW]),
+    .stage_valid    (stage_valid_q),
+    .stage_data     (stage_data_q),
     .bank_ce        (bank_ce),
     .bank_we        (bank_we),
+    .vault_addr     (bank_addr[3:2]),
+    .vault_wdata    (bank_wdata[3:2]),
+    .scrub_read     (scrub_read),
     .sweep_banks    (sweep_banks),
     .key_hit        (key_hit),
     .seq_hit        (seq_hit),

@@ -236,11 +236,9 @@ module rpk_spad
       piece_top_q     <= '0;
       ebits_q         <= '0;
     end else begin
-      piece_valid_q <= stage_valid_q && stage_e_q && key_state_q == KEY_STREAM;
-      if (stage_valid_q && stage_e_q) begin
-        piece_nonzero_q <= piece_nonzero;
-        piece_top_q     <= piece_top;
-      end
+      piece_valid_q   <= stage_valid_q && stage_e_q && key_state_q == KEY_STREAM;
+      piece_nonzero_q <= stage_valid_q && stage_e_q ? piece_nonzero : '0;
+      piece_top_q     <= stage_valid_q && stage_e_q ? piece_top : '0;
       if (piece_valid_q) ebits_q <= ebits_next;
       if (key_state_q == KEY_IDLE && key.start) ebits_q <= '0;
     end
@@ -367,8 +365,11 @@ module rpk_spad
     end
   end
 
+  // The staging register is zeroed once its word is written.
   always_ff @(posedge clk) begin
-    if (take) stage_data_q <= km_data;
+    if (!rst_n) stage_data_q <= '0;
+    else if (take) stage_data_q <= km_data;
+    else if (stage_write || key_abort) stage_data_q <= '0;
   end
 
   assign key.busy  = key_state_q != KEY_IDLE;
@@ -421,8 +422,21 @@ module rpk_spad
   assign dma_port.gnt    = |dma_hit;
 
   // BANK INPUTS
+  // A vault bank that has delivered a word to the sequencer reads ZeroRow in
+  // its next idle cycle, which leaves zero on the macro output. Slot words
+  // 254 and 255 are never written with anything but zero, because the
+  // longest stream ends at slot word 225 and the vault takes no sequencer
+  // writes, so ZeroRow reads zero once the reset sweep has ended.
+  localparam logic [BankAw-1:0] ZeroRow = '1;  // slot 7, words 254 and 255
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the working-bank bits are 0 and only the checker reads them
+  logic [NumBanks-1:0] scrub_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_in
     if (WorkBanks[b]) begin : g_work
+      assign scrub_read[b] = 1'b0;
+
       always_comb begin
         bank_ce[b] = sweep_banks[b] || seq_hit[b] || dma_hit[b];
         bank_we[b] = sweep_banks[b] || (seq_hit[b] && seq_port.we) || (dma_hit[b] && dma_port.we);
@@ -439,11 +453,13 @@ module rpk_spad
       end
     end else begin : g_vault
       logic seq_read;
+      logic latch_dirty_q;  // the macro output may hold a key word
 
       assign seq_read = seq_hit[b] && !seq_port.we;
+      assign scrub_read[b] = latch_dirty_q && !sweep_banks[b] && !key_hit[b] && !seq_hit[b];
 
       always_comb begin
-        bank_ce[b] = sweep_banks[b] || key_hit[b] || seq_read;
+        bank_ce[b] = sweep_banks[b] || key_hit[b] || seq_read || scrub_read[b];
         bank_we[b] = sweep_banks[b] || key_hit[b];
         if (sweep_banks[b]) begin
           bank_addr[b]  = sweep_addr;
@@ -451,10 +467,21 @@ module rpk_spad
         end else if (key_hit[b]) begin
           bank_addr[b]  = key_bank_addr;
           bank_wdata[b] = key_write_data;
-        end else begin
+        end else if (seq_read) begin
           bank_addr[b]  = seq_bank_addr;
           bank_wdata[b] = '0;
+        end else begin
+          bank_addr[b]  = ZeroRow;
+          bank_wdata[b] = '0;
         end
+      end
+
+      // Reset marks the output dirty, because a word read before the reset
+      // is still there.
+      always_ff @(posedge clk) begin
+        if (!rst_n) latch_dirty_q <= 1'b1;
+        else if (seq_read) latch_dirty_q <= 1'b1;
+        else if (scrub_read[b]) latch_dirty_q <= 1'b0;
       end
     end
   end
@@ -489,9 +516,11 @@ module rpk_spad
     end
   end
 
+  // Both read registers hold a word only in its rvalid cycle and read zero
+  // otherwise, so no key word stays in them.
   always_ff @(posedge clk) begin
-    if (seq_read_q) seq_rdata_q <= bank_rdata[seq_read_bank_q];
-    if (dma_read_q) dma_rdata_q <= bank_rdata[dma_read_bank_q];
+    seq_rdata_q <= rst_n && seq_read_q ? bank_rdata[seq_read_bank_q] : '0;
+    dma_rdata_q <= rst_n && dma_read_q ? bank_rdata[dma_read_bank_q] : '0;
   end
 
   assign seq_port.rvalid = seq_rvalid_q;

@@ -223,6 +223,10 @@ module rpk_spad_tb;
           fail($sformatf("DMA read %0d: got %h, expected %h", e.addr, cb.dma_rdata, e.data));
       end
     end else if (dma_expect.size() != 0 && dma_expect[0].due <= cycle) fail("DMA rvalid missing");
+    if (cycle > 1 && !cb.dma_rvalid && cb.dma_rdata != '0)
+      fail("DMA rdata not zero without rvalid");
+    if (cycle > 1 && !cb.seq_rvalid && cb.seq_rdata != '0)
+      fail("sequencer rdata not zero without rvalid");
     if (cycle > 1 && cb.dma_rdata != '0 && key_word_seen.exists(cb.dma_rdata))
       fail($sformatf("key word %h on the DMA port", cb.dma_rdata));
 
@@ -448,10 +452,14 @@ module rpk_spad_tb;
   endtask
 
   // Reads every word of the scratchpad through the sequencer and the
-  // working half through the DMA.
+  // working half through the DMA. The vault is read downwards, so that the
+  // last vault reads are slot headers and key words rather than the zero
+  // words at the top of a slot.
   task automatic read_all();
-    for (int unsigned a = 0; a < SpadWords; a++) begin
+    for (int unsigned i = 0; i < SpadWords; i++) begin
       access_t rd;
+      int unsigned a;
+      a  = i < HalfWords ? i : SpadWords - 1 - (i - HalfWords);
       rd = '{req: 1'b1, we: 1'b0, addr: a, wdata: '0};
       do step(idle(), rd); while (!cb.seq_gnt);
     end
@@ -461,15 +469,27 @@ module rpk_spad_tb;
       do step(rd, idle()); while (!cb.dma_gnt);
     end
     drain();
+    check_vault_outputs();
+  endtask
+
+  // The macro outputs of both vault banks must be zero soon after the last
+  // vault read. The bank outputs are read by name for this check only.
+  task automatic check_vault_outputs();
+    repeat (2) step(idle(), idle());
+    for (int unsigned b = 2; b < NumBanks; b++) begin
+      if (u_dut.bank_rdata[b] != '0)
+        fail($sformatf("vault bank %0d output holds %h after the reads", b, u_dut.bank_rdata[b]));
+    end
   endtask
 
   task automatic read_slot(int unsigned slot);
-    for (int unsigned a = slot_base(slot); a < slot_base(slot) + SlotWords; a++) begin
+    for (int unsigned i = 0; i < SlotWords; i++) begin
       access_t rd;
-      rd = '{req: 1'b1, we: 1'b0, addr: a, wdata: '0};
+      rd = '{req: 1'b1, we: 1'b0, addr: slot_base(slot) + SlotWords - 1 - i, wdata: '0};
       do step(idle(), rd); while (!cb.seq_gnt);
     end
     drain();
+    check_vault_outputs();
   endtask
 
   task automatic random_traffic(int unsigned cycles, int unsigned percent_busy, bit with_sweeps,
