@@ -196,7 +196,7 @@ is empty. Every word that was taken has then been written, the header is
 not, and the host sweeps the slot.
 
 When the whole stream passed, the port writes zeros over the rest of the
-slot, from word 2 + the stream length up to word 255, so that a shorter key
+slot, from word 1 + the stream length up to word 255, so that a shorter key
 never leaves words of an earlier, longer key behind it. It then writes the
 header at word 0 and pulses ``done`` with ``ok`` high. The tail takes at
 least 30 cycles (256 - 1 - 225 for an RSA key at s = 64).
@@ -205,17 +205,18 @@ The header follows ``slot_header_t``. The prime bit is written only for an
 EXP key and the e bit length only for an RSA key, so both are 0 otherwise,
 and ``key.ebits`` is 0 after an EXP load.
 
-The bit length of e is found in two stages from the staging register,
-because a 64-bit priority encoder followed by the header multiplexer is too
-long for one 2.5 ns cycle. The first stage registers the top set bit and a
-nonzero flag of each 16-bit piece, and the second picks the top nonzero
+The bit length of e is found in two register stages after the staging
+register, so the 64-bit priority encoder never shares a cycle with the
+header and bank multiplexers. The first stage registers the top set bit and
+a nonzero flag of each 16-bit piece, and the second picks the top nonzero
 piece. e is followed by at least five more words, so the result is ready
 long before the header is written.
 
 An abort (``key.abort``, a level held by the host until ``done``) gates
 ``km_ready`` and the vault write port at once, drops the staging register
 and gives ``done`` with ``ok`` low in the next cycle, with ``km_req`` low
-from that cycle on. A word staged in the abort cycle is never written. The
+from that cycle on. A word held in the staging register during the abort
+cycle is never written. The
 tail and header writes stop the same way. ``key.abort`` has no effect while
 the port is idle or in its ``done`` cycle.
 
