@@ -407,6 +407,7 @@ module rpk_tb;
   // TESTS
   `include "rpk_fw.svh"
   `include "rpk_tests.svh"
+  `include "rpk_tests_keys.svh"
 
   // VERDICT
   task automatic finish_test();

@@ -2450,6 +2450,10 @@ task automatic run_test(input string name);
     "stress": tests.test_stress(200);
     "irq_race": tests.test_irq_race();
     "doorbell_race": tests.test_doorbell_race();
-    default: tb_error({"unknown test ", name});
+    default: begin
+      bit found;
+      run_test_keys(name, found);
+      if (!found) tb_error({"unknown test ", name});
+    end
   endcase
 endtask
