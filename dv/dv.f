@@ -6,5 +6,6 @@ dv/checkers/rpk_apb_checker.sv
 dv/tb/rpk_axi_mem.sv
 dv/tb/rpk_trng_model.sv
 dv/tb/rpk_km_model.sv
+dv/tb/rpk_key_scoreboard.sv
 dv/tb/rpk_qch_model.sv
 dv/tb/rpk_tb.sv

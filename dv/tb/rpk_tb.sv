@@ -305,6 +305,24 @@ module rpk_tb;
       .pslverr(pslverr)
   );
 
+  rpk_key_scoreboard u_key_sb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle_count),
+      .km_valid(km_valid),
+      .km_ready(km_ready),
+      .km_data (km_data),
+      .wvalid  (m_axi_wvalid),
+      .wready  (m_axi_wready),
+      .wdata   (m_axi_wdata),
+      .wstrb   (m_axi_wstrb),
+      .psel    (psel),
+      .penable (penable),
+      .pwrite  (pwrite),
+      .pready  (pready),
+      .prdata  (prdata)
+  );
+
   // VERDICT HELPERS
   function automatic longint unsigned cycle_now();
     return cycle_count;
@@ -318,7 +336,7 @@ module rpk_tb;
   function automatic int total_errors();
     return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
         int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
-        int'(u_apb_chk.error_count);
+        int'(u_apb_chk.error_count) + int'(u_key_sb.error_count);
   endfunction
 
   // Every port the testbench drives changes DriveSkew after a rising edge,
@@ -414,6 +432,7 @@ module rpk_tb;
     int errors;
     repeat (2) @(posedge clk);
     u_mem.final_check();
+    u_key_sb.summary();
     if (tb_check_count == 0) tb_error("the test ran no checks");
     errors = total_errors();
     if (errors == 0) begin

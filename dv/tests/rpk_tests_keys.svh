@@ -286,6 +286,7 @@ class rpk_tests_keys extends rpk_tests;
     rpk_model_pkg::rpk_prediction x;
     int expected_words = key_stream_length(key);
     int taken_expected;
+    int taken_least;
     bit decoded;
     bit [63:0] none[$];
 
@@ -297,8 +298,9 @@ class rpk_tests_keys extends rpk_tests;
 
     // Load checks: km_last must sit on the last expected word, and the
     // engine stops taking words at a misplaced km_last or after the last
-    // expected word
+    // expected word. A bad value may stop it as soon as the word arrives.
     taken_expected = 0;
+    taken_least = 0;
     if (decoded) begin
       if (last_at >= 0 && last_at < expected_words - 1 && last_at < words.size()) begin
         x.status = 8'(rpk_pkg::ST_KEY_FORMAT);
@@ -312,33 +314,58 @@ class rpk_tests_keys extends rpk_tests;
         if (last_at != expected_words - 1 || !key_format_good(key))
           x.status = 8'(rpk_pkg::ST_KEY_FORMAT);
       end
+      taken_least = taken_expected;
+      if (key_first_bad_word(key) >= 0 && key_first_bad_word(key) < taken_expected)
+        taken_least = key_first_bad_word(key) + 1;
     end
 
     u_km.clear_log();
     u_km.load_stream(words, last_at);
+    key_taken_now = 0;
+    key_take_limit = taken_expected;
+    key_load_open = decoded;
     key_post_predicted(ring, job, x);
     key_run_one(ring, job, KeysLoadTimeout, status);
+    key_load_open = 0;
 
     // Slot state by the interface note
     if (decoded) key_slot[slot] = x.status == 8'(rpk_pkg::ST_OK) ? key.copy() : null;
 
-    key_check_taken(job.name, words, taken_expected);
+    key_check_taken(job.name, words, taken_least, taken_expected);
     u_km.load_stream(none, -1);
   endtask
 
-  function void key_check_taken(string what, bit [63:0] words[$], int count);
+  // Index in the stream of the first word that fails a load check, or -1
+  function int key_first_bad_word(rpk_key key);
+    bit [63:0] words[$];
+    int s = key.words();
+    int h = key.half();
+    key_stream(key, words);
+    if (!words[0][0]) return 0;
+    if (words[s-1] == 0) return s - 1;
+    if (!key.rsa) return -1;
+    if (!words[s+1][0]) return s + 1;
+    if (words[s+h] == 0) return s + h;
+    if (!words[s+1+h][0]) return s + 1 + h;
+    if (words[s+2*h] == 0) return s + 2 * h;
+    return -1;
+  endfunction
+
+  // The engine took a prefix of the stream of least to most words
+  function void key_check_taken(string what, bit [63:0] words[$], int least, int most);
+    int taken = u_km.words_taken.size();
     int mismatch = -1;
-    if (u_km.words_taken.size() == count)
-      for (int i = 0; i < count; i++)
-      if (u_km.words_taken[i] != words[i]) begin
-        mismatch = i;
-        break;
-      end
-    fw_check(u_km.words_taken.size() == count && mismatch < 0, $sformatf(
-             "%s: key manager words taken %0d expected %0d, first mismatch at %0d",
+    for (int i = 0; i < taken && i < words.size(); i++)
+    if (u_km.words_taken[i] != words[i]) begin
+      mismatch = i;
+      break;
+    end
+    fw_check(taken >= least && taken <= most && mismatch < 0, $sformatf(
+             "%s: key manager words taken %0d expected %0d to %0d, first mismatch at %0d",
              what,
-             u_km.words_taken.size(),
-             count,
+             taken,
+             least,
+             most,
              mismatch
              ));
   endfunction
@@ -363,10 +390,603 @@ class rpk_tests_keys extends rpk_tests;
       for (int k = 0; k < rpk_pkg::NumSlots; k++) if (all || k == slot) key_slot[k] = null;
   endtask
 
+  // VAULT READ-BACK
+  // Slot k's word i is vault word 256k + i, in bank 2 + (i & 1) at row
+  // (256k + i) >> 1. The banks are read by hierarchical name, with no
+  // port cycle.
+  function logic [63:0] key_vault_word(int slot, int i);
+    int vault = rpk_pkg::SlotWords * slot + i;
+    int row = vault >> 1;
+    if (vault[0]) return dut.u_spad.g_bank[3].u_ram.mem[row];
+    return dut.u_spad.g_bank[2].u_ram.mem[row];
+  endfunction
+
+  // Counts the nonzero words of a slot
+  function int key_vault_nonzero(int slot);
+    int count = 0;
+    for (int i = 0; i < rpk_pkg::SlotWords; i++) if (key_vault_word(slot, i) != 0) count++;
+    return count;
+  endfunction
+
   // Every slot is empty after reset
   function void key_forget_slots();
     foreach (key_slot[k]) key_slot[k] = null;
   endfunction
+
+  // Header word of a full slot
+  function logic [63:0] key_header(rpk_key key);
+    rpk_pkg::slot_header_t header = '0;
+    bit [63:0] e[$];
+    header.kind = key.rsa ? rpk_pkg::KEY_RSA : rpk_pkg::KEY_EXP;
+    header.prime = !key.rsa && key.prime;
+    header.words = 7'(key.words());
+    if (key.rsa) begin
+      void'(key_words_of(key.e, 1, e));
+      for (int b = 63; b >= 0; b--)
+      if (e[0][b]) begin
+        header.ebits = 7'(b + 1);
+        break;
+      end
+    end
+    return 64'(header);
+  endfunction
+
+  // The slot holds the header and the stream in layout order
+  function void key_check_vault(int slot, rpk_key key, string where);
+    bit [63:0] words[$];
+    int bad = 0;
+    int first = -1;
+    key_stream(key, words);
+    if (key_vault_word(slot, 0) != key_header(key)) begin
+      bad++;
+      first = 0;
+    end
+    foreach (words[i])
+    if (key_vault_word(slot, i + 1) != words[i]) begin
+      if (first < 0) first = i + 1;
+      bad++;
+    end
+    fw_check(bad == 0, $sformatf(
+             "%s: slot %0d differs from the layout of key %s in %0d words, first word %0d (%016h, expected %016h)",
+             where,
+             slot,
+             key.name,
+             bad,
+             first,
+             first < 0 ? 64'h0 : key_vault_word(slot, first),
+             first <= 0 ? key_header(key) : words[first-1]
+             ));
+  endfunction
+
+  function void key_check_swept(int slot, string where);
+    int count = key_vault_nonzero(slot);
+    fw_check(count == 0, $sformatf("%s: slot %0d holds %0d nonzero words", where, slot, count));
+  endfunction
+
+  // KEY MANAGER WATCH
+  // Sampled DriveSkew after every edge, so each sample is the value the
+  // signal holds for that whole cycle.
+  bit key_load_open = 0;
+  int key_take_limit = -1;
+  int key_taken_now = 0;
+  bit key_watching = 0;
+
+  task key_watch_km();
+    bit limit_reached = 0;
+    key_watching = 1;
+    forever begin
+      @(posedge clk);
+      drive_slot();
+      if (km_ready && !km_req) fw_fail("km_ready high with km_req low");
+      if (rst_n && km_req && !key_load_open) fw_fail("km_req high with no KEY_LOAD running");
+      if (rst_n && km_req && limit_reached)
+        fw_fail($sformatf("km_req high after the last of %0d words was taken", key_take_limit));
+      if (rst_n && km_valid && km_ready) key_taken_now++;
+      limit_reached = key_load_open && key_take_limit >= 0 && key_taken_now >= key_take_limit;
+    end
+  endtask
+
+  task key_watch_start();
+    if (key_watching) return;
+    fork
+      key_watch_km();
+    join_none
+    wait_cycles(1);
+  endtask
+
+  // Waits until the engine has taken at least `count` key words
+  task key_wait_taken(int count, longint unsigned timeout, output bit reached);
+    longint unsigned start = cycle_now();
+    reached = 0;
+    while (u_km.words_taken.size() < count) begin
+      if (cycle_now() - start > timeout) begin
+        fw_fail($sformatf("only %0d of %0d key words taken within %0d cycles",
+                          u_km.words_taken.size(), count, timeout));
+        return;
+      end
+      wait_cycles(1);
+    end
+    reached = 1;
+  endtask
+
+  // ABORT OF A KEY_LOAD
+  // Sends the key slowly, aborts once `after` words are taken, and checks
+  // km_req in the cycle after the abort's access phase. The slot must be
+  // empty and swept.
+  task key_load_abort(int ring, int slot, rpk_key key, int after);
+    rpk_model_pkg::rpk_job job = new();
+    rpk_model_pkg::rpk_prediction x;
+    bit [63:0] words[$];
+    bit reached, done;
+    logic [7:0] status;
+    bit [63:0] none[$];
+
+    key_stream(key, words);
+    job.name = $sformatf("key_load_abort_%s_slot%0d", key.name, slot);
+    job.desc = key_load_desc(slot, key);
+    job.secure = fw_secure[ring];
+    job.may_abort = 1;
+    x = key_predict(job);
+    fw_check(x.status == 8'(rpk_pkg::ST_OK), {job.name, ": the load must pass decode"});
+
+    u_km.clear_log();
+    u_km.set_rate(5);
+    u_km.load_stream(words, words.size() - 1);
+    key_taken_now = 0;
+    key_take_limit = words.size();
+    key_load_open = 1;
+    key_post_predicted(ring, job, x);
+    fw_doorbell(ring);
+    key_wait_taken(after, KeysLoadTimeout, reached);
+    fw_write(fw_ring_reg(ring, FwAbort), 32'h1);
+    fw_check(!km_req || u_km.words_taken.size() >= words.size(), $sformatf(
+             "%s: km_req high in the cycle after the abort write, %0d words taken",
+             job.name, u_km.words_taken.size()));
+    key_load_open = 0;
+
+    fw_wait_ring(ring, KeysLoadTimeout, done);
+    if (done) fw_check_ring(ring);
+    status = key_record(job).status;
+    u_km.set_rate(100);
+    u_km.load_stream(none, -1);
+
+    if (status == 8'(rpk_pkg::ST_OK)) begin
+      key_slot[slot] = key.copy();
+      $display("NOTE: %s completed before the abort landed", job.name);
+    end else begin
+      key_slot[slot] = null;
+      fw_check(status == 8'(rpk_pkg::ST_ABORTED), $sformatf("%s: status %s", job.name,
+               rpk_model_pkg::status_name(status)));
+      key_check_swept(slot, job.name);
+    end
+    fw_ring_enable(ring, 1);
+  endtask
+
+  // A slot job that must pass, run alone
+  task key_use(int ring, int slot, logic [7:0] flags = 8'h00);
+    rpk_model_pkg::rpk_job job;
+    if (key_slot[slot] == null) begin
+      fw_fail($sformatf("key_use: slot %0d is empty in the shadow", slot));
+      return;
+    end
+    job = key_random_job(slot, key_slot[slot], flags);
+    key_post(ring, job);
+    fw_run(ring, KeysJobTimeout);
+  endtask
+
+  // A job on an empty slot, expecting SLOT_EMPTY
+  task key_use_empty(int ring, int slot, int bits);
+    rpk_model_pkg::rpk_job job;
+    rpk_model_pkg::byte_q_t a;
+    a = {8'h05};
+    job = key_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), slot, bits, 8'h00, a, (bits + 7) / 8);
+    key_post(ring, job);
+    fw_check(job.predicted.status == 8'(rpk_pkg::ST_SLOT_EMPTY), $sformatf(
+             "slot %0d is not empty in the shadow", slot));
+    fw_run(ring, KeysJobTimeout);
+  endtask
+
+  // TEST SETUP
+  // Ring 0 secure, ring 1 non-secure
+  task key_setup();
+    test_start();
+    fw_ring_setup(0, 4, 1);
+    fw_ring_setup(1, 4, 0);
+    key_forget_slots();
+    key_watch_start();
+  endtask
+
+  // Loads a good key that must pass, then uses it
+  task key_load_good(int ring, int slot, rpk_key key, bit use_it);
+    logic [7:0] status;
+    key_load(ring, slot, key, status);
+    if (status == 8'(rpk_pkg::ST_OK)) key_check_vault(slot, key, "after KEY_LOAD");
+    if (use_it && status == 8'(rpk_pkg::ST_OK)) key_use(ring, slot);
+  endtask
+
+  // KEY_LOAD TEST
+  // Error cases of the load, each followed by a good load into the same
+  // slot and a job on it
+  task test_key_load_errors();
+    rpk_key rsa_keys[$], exp_keys[$], bad_keys[$];
+    rpk_key rsa, exp_key, bad;
+    bit [63:0] words[$], longer[$];
+    logic [7:0] status;
+    int slot = 0;
+    int len;
+
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    keys_read("keys_bad.txt", bad_keys);
+    rsa = keys_find(rsa_keys, "rsa576_0");
+    exp_key = keys_find(exp_keys, "exp128_0");
+    if (rsa == null || exp_key == null) return;
+    key_setup();
+    key_stream(rsa, words);
+    len = words.size();
+
+    // short stream, km_last on its own last word
+    u_km.set_rate($urandom_range(20, 100));
+    slot = $urandom_range(0, 7);
+    key_expect_load(0, slot, rsa, words[0:len-5], len - 5, "short stream");
+    key_load_good(0, slot, rsa, 1);
+
+    // long stream
+    longer = words;
+    longer.push_back(64'h0123_4567_89ab_cdef);
+    longer.push_back(64'hfedc_ba98_7654_3210);
+    key_expect_load(0, slot, rsa, longer, len + 1, "long stream");
+    key_load_good(0, slot, exp_key, 1);
+
+    // km_last missing, then km_last early
+    key_expect_load(0, slot, rsa, words, -1, "km_last missing");
+    key_load_good(0, slot, rsa, 1);
+    key_expect_load(0, slot, rsa, words, len / 2, "km_last early");
+    key_load_good(0, slot, rsa, 1);
+    key_expect_load(0, slot, rsa, words, 0, "km_last on the first word");
+    key_load_good(0, slot, rsa, 1);
+
+    // bad values
+    foreach (bad_keys[i]) begin
+      bad = bad_keys[i];
+      if (key_format_good(bad)) continue;
+      key_stream(bad, words);
+      u_km.set_rate($urandom_range(20, 100));
+      key_expect_load(0, slot, bad, words, words.size() - 1, bad.name);
+      key_load_good(0, slot, bad.rsa ? rsa : exp_key, 1);
+      slot = (slot + 1) % rpk_pkg::NumSlots;
+    end
+
+    // even EXP modulus made from a good key
+    bad = exp_key.copy();
+    bad.name = "exp128_even";
+    bad.n[bad.n.size()-1][0] = 0;
+    key_stream(bad, words);
+    key_expect_load(0, slot, bad, words, words.size() - 1, bad.name);
+    key_load_good(0, slot, exp_key, 1);
+
+    // abort in mid-stream
+    for (int i = 0; i < 3; i++) begin
+      slot = $urandom_range(0, 7);
+      key_load_abort(0, slot, rsa, $urandom_range(1, len - 2));
+      if (key_slot[slot] == null) key_use_empty(0, slot, rsa.bits);
+      key_load_good(0, slot, rsa, 1);
+    end
+
+    // reset in mid-stream
+    key_load_reset(rsa, len / 3);
+    key_load_good(0, 5, rsa, 1);
+    key_load_good(0, 6, exp_key, 1);
+
+    fw_finish("key_load");
+  endtask
+
+  // A load that must end in KEY_FORMAT. km_req must fall after the last
+  // word the engine may take.
+  task key_expect_load(int ring, int slot, rpk_key key, bit [63:0] words[$], int last_at,
+                       string what);
+    logic [7:0] status;
+    key_load_stream(ring, slot, key, words, last_at, status);
+    fw_check(status == 8'(rpk_pkg::ST_KEY_FORMAT), $sformatf(
+             "%s: KEY_LOAD status %s, expected KEY_FORMAT", what, rpk_model_pkg::status_name(status)));
+    if (status != 8'(rpk_pkg::ST_OK)) key_check_swept(slot, what);
+    key_use_empty(ring, slot, key.bits);
+  endtask
+
+  // Resets the block once `after` words of a slow load are taken. Every
+  // slot is empty after reset, km_req stays low through the reset sweep
+  // while the key manager offers words, and the vault is clear after it.
+  task key_load_reset(rpk_key key, int after);
+    rpk_model_pkg::rpk_job job = new();
+    rpk_model_pkg::rpk_prediction x;
+    bit [63:0] words[$];
+    bit reached;
+    logic [31:0] value;
+    longint unsigned start;
+    bit [63:0] none[$];
+
+    key_stream(key, words);
+    job.name = "key_load_reset";
+    job.desc = key_load_desc(2, key);
+    job.secure = 1;
+    x = key_predict(job);
+    u_km.clear_log();
+    u_km.set_rate(5);
+    u_km.load_stream(words, words.size() - 1);
+    key_taken_now = 0;
+    key_take_limit = words.size();
+    key_load_open = 1;
+    key_post_predicted(0, job, x);
+    fw_doorbell(0);
+    key_wait_taken(after, KeysLoadTimeout, reached);
+    dut_reset(16, 1);
+    key_load_open = 0;
+    fw_pending[0].delete();
+    fw_pending[1].delete();
+    u_mem.clear_logs();
+    key_forget_slots();
+
+    // The key manager offers a fresh stream through the reset sweep
+    u_km.clear_log();
+    u_km.set_rate(100);
+    u_km.load_stream(words, words.size() - 1);
+    start = cycle_now();
+    forever begin
+      fw_read(FwRegStatus, value);
+      if (!value[0] || cycle_now() - start > TestSweepTimeout) break;
+    end
+    fw_check(!value[0], "reset sweep did not end");
+    fw_check(u_km.words_taken.size() == 0, $sformatf(
+             "%0d key words taken after reset with no KEY_LOAD", u_km.words_taken.size()));
+    for (int k = 0; k < rpk_pkg::NumSlots; k++) key_check_swept(k, "after the reset sweep");
+    u_km.load_stream(none, -1);
+    fw_ring_setup(0, 4, 1);
+    fw_ring_setup(1, 4, 0);
+    key_use_empty(0, 2, key.bits);
+  endtask
+
+  // Good loads of every key of one size (BITS), or of every key at BITS=0
+  // up to 1,024 bits. A job follows where it is short.
+  task test_key_load_sizes(int bits);
+    rpk_key keys[$], more[$];
+    int slot = 0;
+    int loaded = 0;
+    keys_read("keys_rsa.txt", keys);
+    keys_read("keys_exp.txt", more);
+    keys = {keys, more};
+    key_setup();
+    foreach (keys[i]) begin
+      rpk_key key = keys[i];
+      bit short_job = key.rsa ? key.bits <= 2048 : key.bits <= 1000;
+      if (bits == 0 ? key.bits > 1024 : key.bits != bits) continue;
+      u_km.set_rate($urandom_range(10, 100));
+      key_load_good(0, slot, key, short_job);
+      slot = (slot + 1) % rpk_pkg::NumSlots;
+      loaded++;
+    end
+    fw_check(loaded > 0, $sformatf("no key of %0d bits in the key files", bits));
+    fw_finish("key_load");
+  endtask
+
+  // SLOT REJECT TEST
+  // Slot 0 empty, 1 RSA, 2 EXP, 3 prime EXP. Every opcode with every flag
+  // combination of BLIND, VERIFY and SLOT_EXP against every slot, at the
+  // slot's size and a wrong one, from both rings.
+  function rpk_model_pkg::rpk_job key_reject_job(logic [7:0] opcode, int slot, int bits,
+                                                 logic [7:0] flags);
+    rpk_model_pkg::rpk_job job;
+    rpk_model_pkg::byte_q_t n, a, b;
+    int len = (bits + 7) / 8;
+    bit slot_exp = flags[rpk_pkg::FlagSlotExp];
+    bit memory_exp = opcode == 8'(rpk_pkg::OP_MODEXP_PUB) ||
+        (opcode == 8'(rpk_pkg::OP_MODEXP_SEC) && !slot_exp);
+    job = fw_job(opcode, bits, memory_exp ? 64 : 0);
+    job.desc.flags = flags;
+    job.desc.slot = 3'(slot);
+    job.name = $sformatf("reject_%s_slot%0d_bits%0d_flags%02h", rpk_model_pkg::opcode_name(opcode),
+                         slot, bits, flags);
+    if (key_slot[slot] != null && key_slot[slot].bits == bits) n = key_slot[slot].n;
+    else fw_random_modulus(bits, n);
+    fw_random_below(n, len, a);
+    if (opcode == 8'(rpk_pkg::OP_MODMUL)) fw_random_below(n, len, b);
+    else if (memory_exp) b = {8'h01, 8'h00, 8'h01};
+    else b = {};
+    if (opcode == 8'(rpk_pkg::OP_KEY_LOAD)) job.desc.flags[rpk_pkg::FlagKeyExp] = 1;
+    fw_place(job, a, b, n, len, $urandom_range(0, 15), 0, 0, $urandom_range(0, 15));
+    return job;
+  endfunction
+
+  task test_slot_reject();
+    rpk_key rsa_keys[$], exp_keys[$];
+    rpk_model_pkg::rpk_job jobs[$];
+    rpk_model_pkg::rpk_job batch[$];
+    logic [7:0] opcodes[$];
+    logic [7:0] status;
+    int counts[string];
+    int bits_of_slot[4];
+
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    key_setup();
+    zeroize(0, 0, 1, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), "ZEROIZE ALL before the matrix");
+    key_load_good(0, 1, keys_find(rsa_keys, "rsa576_0"), 0);
+    key_load_good(0, 2, keys_find(exp_keys, "exp128_0"), 0);
+    key_load_good(0, 3, keys_find(exp_keys, "prime128"), 0);
+    bits_of_slot = '{128, 576, 128, 128};
+
+    opcodes = {8'h00, 8'h08, 8'hff, 8'(rpk_pkg::OP_MODMUL), 8'(rpk_pkg::OP_MODEXP_PUB),
+               8'(rpk_pkg::OP_MODEXP_SEC), 8'(rpk_pkg::OP_RSA_CRT_PRIV), 8'(rpk_pkg::OP_MODINV),
+               8'(rpk_pkg::OP_KEY_LOAD), 8'(rpk_pkg::OP_ZEROIZE)};
+
+    for (int ring = 0; ring < 2; ring++) begin
+      foreach (opcodes[o]) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          for (int combo = 0; combo < 9; combo++) begin
+            for (int wrong = 0; wrong < 2; wrong++) begin
+              logic [7:0] flags = combo == 8 ? 8'h40 : 8'(combo[0] | combo[1] << 1 | combo[2] << 2);
+              int bits = wrong ? 200 : bits_of_slot[slot];
+              rpk_model_pkg::rpk_job job = key_reject_job(opcodes[o], slot, bits, flags);
+              logic [7:0] expected;
+              job.secure = fw_secure[ring];
+              expected = key_decode(job.desc, job.secure);
+
+              // A KEY_LOAD or ZEROIZE that passes decode would change the
+              // slots, and the key_load and zeroize tests run those
+              if (expected == 8'(rpk_pkg::ST_OK) &&
+                  opcodes[o] inside {8'(rpk_pkg::OP_KEY_LOAD), 8'(rpk_pkg::OP_ZEROIZE)})
+                continue;
+
+              // Accepted jobs compute, so one in four is kept to bound the
+              // run time. Every rejected job is kept.
+              if (expected == 8'(rpk_pkg::ST_OK) && $urandom_range(0, 3) != 0) continue;
+              job.ring = ring;
+              jobs.push_back(job);
+              counts[rpk_model_pkg::status_name(expected)]++;
+            end
+          end
+        end
+      end
+    end
+    foreach (counts[name]) $display("SLOT_REJECT expected %s: %0d jobs", name, counts[name]);
+
+    // Ring batches of up to 15 jobs, then every rejected job's output area
+    while (jobs.size() != 0) begin
+      batch = {};
+      for (int i = 0; i < 15 && jobs.size() != 0; i++) begin
+        rpk_model_pkg::rpk_job job = jobs.pop_front();
+        if (batch.size() != 0 && job.ring != batch[0].ring) begin
+          jobs.push_front(job);
+          break;
+        end
+        key_post(job.ring, job);
+        batch.push_back(job);
+      end
+      fw_run(batch[0].ring, KeysJobTimeout);
+      foreach (batch[i]) key_check_untouched(batch[i]);
+    end
+    fw_finish("slot_reject");
+  endtask
+
+  function void key_check_untouched(rpk_model_pkg::rpk_job job);
+    rpk_model_pkg::byte_q_t out;
+    int written = 0;
+    if (job.predicted.status == 8'(rpk_pkg::ST_OK) || job.desc.len_out == 0) return;
+    fw_mem_read(job.desc.addr_out, job.desc.len_out, out);
+    foreach (out[i]) if (out[i] !== 8'(FwOutFill)) written++;
+    fw_check(written == 0, $sformatf("%s: %0d output bytes written on a rejected job", job.name,
+                                     written));
+  endfunction
+
+  // ZEROIZE TEST
+  task test_zeroize();
+    rpk_key rsa_keys[$], exp_keys[$];
+    rpk_key loaded[rpk_pkg::NumSlots];
+    logic [7:0] status;
+    string names[rpk_pkg::NumSlots];
+    int slot;
+
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    key_setup();
+    names = '{"rsa576_0", "exp128_0", "prime128", "rsa192_0", "exp1000_0", "rsa1024_0", "exp61_0",
+              "prime256"};
+
+    // one slot
+    key_fill_slots(rsa_keys, exp_keys, names, loaded);
+    slot = $urandom_range(0, 7);
+    zeroize(0, slot, 0, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("ZEROIZE of slot %0d: %s", slot,
+             rpk_model_pkg::status_name(status)));
+    key_check_swept(slot, "ZEROIZE of one slot");
+    for (int k = 0; k < rpk_pkg::NumSlots; k++)
+      if (k != slot && loaded[k] != null) key_check_vault(k, loaded[k], "beside a ZEROIZE");
+    key_use_empty(0, slot, loaded[slot].bits);
+    key_use(0, (slot + 1) % rpk_pkg::NumSlots);
+
+    // from the non-secure ring
+    zeroize(1, (slot + 1) % rpk_pkg::NumSlots, 0, status);
+    fw_check(status == 8'(rpk_pkg::ST_PRIVILEGE), "non-secure ZEROIZE must give PRIVILEGE");
+    key_check_vault((slot + 1) % rpk_pkg::NumSlots, loaded[(slot+1)%rpk_pkg::NumSlots],
+                    "after a refused ZEROIZE");
+
+    // every slot
+    zeroize(0, $urandom_range(0, 7), 1, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), "ZEROIZE ALL");
+    for (int k = 0; k < rpk_pkg::NumSlots; k++) begin
+      key_check_swept(k, "ZEROIZE ALL");
+      key_use_empty(0, k, loaded[k].bits);
+    end
+
+    // aborts of ZEROIZE
+    for (int i = 0; i < 4; i++) begin
+      key_fill_slots(rsa_keys, exp_keys, names, loaded);
+      key_zeroize_abort(0, $urandom_range(0, 7), i % 2 == 0, $urandom_range(20, 600), loaded);
+    end
+
+    // aborts of KEY_LOAD into a full slot
+    key_fill_slots(rsa_keys, exp_keys, names, loaded);
+    for (int i = 0; i < 2; i++) begin
+      slot = $urandom_range(0, 7);
+      key_load_abort(0, slot, keys_find(rsa_keys, "rsa1024_1"), $urandom_range(2, 30));
+      if (key_slot[slot] == null) key_use_empty(0, slot, 1024);
+    end
+    fw_finish("zeroize");
+  endtask
+
+  task key_fill_slots(rpk_key rsa_keys[$], rpk_key exp_keys[$], string names[rpk_pkg::NumSlots],
+                      output rpk_key loaded[rpk_pkg::NumSlots]);
+    for (int k = 0; k < rpk_pkg::NumSlots; k++) begin
+      rpk_key key = null;
+      foreach (rsa_keys[i]) if (rsa_keys[i].name == names[k]) key = rsa_keys[i];
+      foreach (exp_keys[i]) if (exp_keys[i].name == names[k]) key = exp_keys[i];
+      loaded[k] = key;
+      if (key == null) begin
+        fw_fail({"no key named ", names[k]});
+        continue;
+      end
+      key_load_good(0, k, key, 0);
+    end
+  endtask
+
+  // Aborts a ZEROIZE `delay` cycles after its doorbell. Each slot it names
+  // must end either swept and empty or untouched and full, and a job on it
+  // must agree.
+  task key_zeroize_abort(int ring, int slot, bit all, int delay, rpk_key loaded[rpk_pkg::NumSlots]);
+    rpk_model_pkg::rpk_job job = fw_job(8'(rpk_pkg::OP_ZEROIZE), 0, 0);
+    rpk_model_pkg::rpk_prediction x;
+    bit done;
+    logic [7:0] status;
+
+    job.name = $sformatf("zeroize_abort_%s_delay%0d", all ? "all" : "one", delay);
+    job.desc.slot = 3'(slot);
+    job.desc.flags[rpk_pkg::FlagAll] = all;
+    job.secure = fw_secure[ring];
+    job.may_abort = 1;
+    x = key_predict(job);
+    key_post_predicted(ring, job, x);
+    fw_doorbell(ring);
+    wait_cycles(delay);
+    fw_write(fw_ring_reg(ring, FwAbort), 32'h1);
+    fw_wait_ring(ring, KeysLoadTimeout, done);
+    if (done) fw_check_ring(ring);
+    status = key_record(job).status;
+    fw_ring_enable(ring, 1);
+
+    for (int k = 0; k < rpk_pkg::NumSlots; k++) begin
+      int nonzero;
+      if (!(all || k == slot)) continue;
+      nonzero = key_vault_nonzero(k);
+      if (nonzero == 0) key_slot[k] = null;
+      else begin
+        key_check_vault(k, loaded[k], {job.name, ": a slot not swept must be untouched"});
+        fw_check(status == 8'(rpk_pkg::ST_ABORTED), {job.name,
+                 ": a completed ZEROIZE left a slot unswept"});
+      end
+      if (key_slot[k] == null) key_use_empty(ring, k, loaded[k].bits);
+    end
+    $display("NOTE: %s ended %s", job.name, rpk_model_pkg::status_name(status));
+  endtask
 
 endclass
 
@@ -375,6 +995,13 @@ task automatic run_test_keys(input string name, output bit found);
   rpk_tests_keys tests = new();
   found = 1;
   case (name)
+    "key_load": begin
+      if (tb_bits == 0) tests.test_key_load_errors();
+      else tests.test_key_load_sizes(tb_bits);
+    end
+    "key_load_small": tests.test_key_load_sizes(0);
+    "slot_reject": tests.test_slot_reject();
+    "zeroize": tests.test_zeroize();
     default: found = 0;
   endcase
 endtask
