@@ -305,3 +305,124 @@ prints an ``ERROR:`` line and is counted in the verdict.
 
 Assertions are disabled while ``rst_n`` is low, except the reset rules. The
 outstanding counts and the burst tracking restart at reset.
+
+Keys
+----
+
+Key files are written by ``dv/tests/gen_key_cases.py`` into
+``dv/tests/cases/keys_*.txt``, one key per line:
+
+.. code-block:: text
+
+   rsa <name> bits=<n> n=<hex> e=<hex> d=<hex> p=<hex> q=<hex> dp=<hex> dq=<hex> qinv=<hex>
+   exp <name> bits=<n> prime=<0|1> mod=<hex> exp=<hex>
+
+qinv is q^-1 mod p. Values are big-endian hex with an even digit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Keys
+   * - ``keys_rsa.txt``
+     - RSA with e = 65537 at 1,024 and 2,048 bits (four each), 3,072 and
+       4,096 bits (three each), and 128, 192 and 576 bits (one each). RSA
+       with e = 3 at 1,024 and 2,048 bits (two each). Keys with an even
+       index have p > q, the others p < q.
+   * - ``keys_exp.txt``
+     - Random odd moduli with random s-word exponents at 2, 61, 64, 65, 128,
+       190, 300, 1,000, 2,048, 4,000 and 4,096 bits (s = 1, 1, 1, 2, 2, 3,
+       5, 16, 32, 63 and 64), exponents 0 and 1 at 128 bits, random primes
+       at 64, 128, 256 and 1,024 bits, and the RFC 7919 groups ffdhe2048,
+       ffdhe3072 and ffdhe4096 with two exponents each.
+   * - ``keys_ct1024.txt``
+     - 200 RSA-1,024 keys with e = 65537.
+   * - ``keys_bad.txt``
+     - Keys that fail a load check (even n, p or q, a zero top word of n, p
+       or q, an even EXP modulus) and two RSA keys with a wrong dp that pass
+       the load checks.
+
+The generator is deterministic. Primes come from a seeded search with
+Miller-Rabin (40 rounds after trial division), and the cryptography package
+computes dp, dq and qinv and checks every RSA key through OpenSSL. Each key
+is also checked with Python ``pow`` (d e = 1 mod lcm(p-1, q-1) and a random
+message round trip). The RFC 7919 primes are computed from the formula of
+*Negotiated Finite Field Diffie-Hellman Ephemeral Parameters for TLS*,
+Appendix A, with e taken from its series to 64 guard bits, and must pass
+Miller-Rabin together with (p-1)/2. A full run takes about two minutes.
+
+``rpk_keys.svh`` holds ``class rpk_key`` (``name``, ``rsa``, ``bits``,
+``prime`` and the big-endian byte queues ``n``, ``e``, ``d``, ``p``, ``q``,
+``dp``, ``dq``, ``qinv``, where an EXP key keeps its modulus in ``n`` and its
+exponent in ``e``), ``keys_read(file, keys)`` and ``keys_find(keys, name)``.
+A missing file, a bad line, an empty file or an unknown name fails the test.
+
+The key helpers live in ``class rpk_tests_keys extends rpk_tests``
+(``rpk_tests_keys.svh``). They keep a shadow of the eight slots as the
+interface note defines them, and predict from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Helper
+     - Behaviour
+   * - ``key_load(ring, slot, key, status)``
+     - Loads the key manager with the slot's fields in layout order, least
+       significant word first, posts a ``KEY_LOAD`` with ``KEY_EXP`` and
+       ``PRIME`` from the key, runs it and returns the record status. The
+       record is checked against the decode order and the load checks, and
+       the words taken against the stream.
+   * - ``key_load_stream(ring, slot, key, words, last_at, status)``
+     - The same with any stream and ``km_last`` on word ``last_at`` (-1 for
+       none).
+   * - ``zeroize(ring, slot, all, status)``
+     - Posts and runs a ``ZEROIZE`` and returns the record status.
+   * - ``key_post(ring, job)``, ``key_job(...)``, ``key_random_job(slot, key, flags)``
+     - Post any job, slot jobs included, with its prediction from the slot
+       shadow. ``fw_run`` then runs and checks it. The output area is filled
+       before every job whose output address is valid.
+   * - ``key_decode(desc, secure)``
+     - The decode order of the interface note, slot checks included.
+   * - ``key_vault_word(slot, i)``, ``key_check_vault``, ``key_check_swept``
+     - Read the vault banks by hierarchical name
+       (``dut.u_spad.g_bank[b].u_ram.mem``, b = 2, 3). Slot k's word i is
+       vault word 256k + i, in bank 2 + (i & 1) at row (256k + i) >> 1.
+
+The RSA prediction is m^d mod n, so a key whose CRT fields disagree with d
+(the wrong-dp keys) must be predicted by the caller.
+
+While a key test runs, a watcher samples the key port 0.2 ns after every edge
+and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
+``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
+load may take.
+
+Key scoreboard
+--------------
+
+``u_key_sb`` (``rpk_key_scoreboard``) runs in every top-level test. Every
+word taken on the key port is a key word, whatever the job did with it, and
+stays one for the rest of the run (a reset or ``ZEROIZE`` does not forgive
+a later leak). The scoreboard checks:
+
+* every W beat, all 16 lanes whatever the strobes, for each key word in
+  big-endian and little-endian byte order at every byte offset,
+* the strobed bytes of consecutive W beats as one stream, so a word split
+  across two beats is found,
+* every APB read, ``prdata`` against each 32-bit half of each key word in
+  both byte orders.
+
+Completion records are W beats, so they are covered by the first check.
+A word with fewer than 16 or more than 48 set bits is skipped, and a half
+with fewer than 8 or more than 24, because such values turn up in ordinary
+data by chance. This rule drops an RSA e, zero words and the all-ones words
+of the RFC 7919 moduli. A test can exempt one public word with
+``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
+test does so today. The error count is part of the verdict, and the
+verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
+and reads checked and the errors.
+
+Note that an output that legitimately repeats a word of the public modulus,
+such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
+lowest, is reported as a leak unless that word is exempted.

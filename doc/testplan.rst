@@ -367,3 +367,95 @@ Known issues and gaps
 * The abort sweep lets the outcome go either way within one cycle of the
   commit point, because the testbench sees the end of the ``ABORT`` access
   phase only to within one cycle.
+
+Key slots
+---------
+
+The key tests predict from a shadow of the eight slots kept by the key
+helpers (see the testbench note), from ``key_decode``, which follows the
+decode table of *Ruacana-PKE interface* with the slot checks, and from BN
+through DPI-C for the results of slot jobs. The key scoreboard runs in
+every test of the list, not only in these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Test
+     - Runs in ``make test``
+     - What it checks
+   * - ``key_load`` BITS 0
+     - seeds 61, 161
+     - Load errors on RSA-576 and EXP-128 keys, each followed by a good
+       ``KEY_LOAD`` into the same slot and a job on it: a short stream, a
+       long stream, ``km_last`` missing, ``km_last`` early and on the first
+       word, every key of ``keys_bad.txt`` that fails a load check, an even
+       EXP modulus, three aborts in mid-stream and a reset in mid-stream.
+       After each error the record is ``KEY_FORMAT``, the slot is swept
+       (256 zero words) and a job on it gets ``SLOT_EMPTY``. The engine must
+       take exactly the stream prefix the rules allow, and ``km_req`` must
+       be low in the cycle after the abort write's access phase. After the
+       reset, a stream is offered through the reset sweep and no word may be
+       taken, and the whole vault must read zero. ``km_valid`` gaps are
+       random (rate 20 to 100 percent, 5 percent for the abort and reset
+       cases).
+   * - ``key_load_small``
+     - seed 62
+     - Every key of the key files up to 1,024 bits, loaded with random
+       ``km_valid`` gaps. Each slot must then hold the header and the stream
+       in layout order, and a job on it must give the BN result.
+   * - ``key_load`` BITS 2048, 3072, 4000, 4096
+     - seeds 63 to 66
+     - The same for every key of that size. Jobs follow only for RSA up to
+       2,048 bits and EXP up to 1,000 bits, because the larger ladders take
+       too long for one list line. Larger keys get the vault check alone.
+   * - ``slot_reject``
+     - seed 67
+     - Slot 0 empty, 1 RSA-576, 2 EXP-128, 3 prime EXP-128. Opcodes 0x00,
+       0x08, 0xff and 0x01 to 0x07 against each slot, with every
+       combination of ``BLIND``, ``VERIFY`` and ``SLOT_EXP`` and with a
+       reserved flag bit, at the slot's size and at 200 bits, from a secure
+       and a non-secure ring. Each record must carry the first failing
+       status of the decode order with zero product counts, and the output
+       area of every rejected job must be untouched. ``KEY_LOAD`` and
+       ``ZEROIZE`` jobs that would pass decode are left out, because they
+       would change the slots. Of the jobs that pass decode, one in four
+       (chosen by the seed) is run, and its result is checked.
+   * - ``zeroize``
+     - seeds 68, 168
+     - Eight loaded slots. ``ZEROIZE`` of one slot sweeps it and leaves the
+       other seven as loaded, a job on it gets ``SLOT_EMPTY``, and a job on
+       its neighbour still runs. A non-secure ``ZEROIZE`` gets
+       ``PRIVILEGE`` and changes nothing. ``ZEROIZE`` with ``ALL`` sweeps the
+       whole vault. Four aborted ``ZEROIZE`` jobs (one slot and all slots,
+       20 to 600 cycles after the doorbell) and two aborted ``KEY_LOAD``
+       jobs into full slots follow.
+
+Choices where the interface note is silent:
+
+* After a load check fails on a value (an even p, for example) the engine
+  may stop taking words at once or later. The tests require only that it
+  takes a prefix of the stream, no more words than the stream shape
+  allows, and at least the offending word.
+* An abort that lands before a ``ZEROIZE`` has decoded may leave the slots
+  as they were. After an aborted ``ZEROIZE`` each slot it names must be
+  either swept and empty or untouched and full, and a job on it must agree.
+  A partly swept slot fails.
+* A ``KEY_LOAD`` aborted before its first word may leave the slot as it
+  was, so the tests abort only after at least one word was taken.
+* Words of a slot beyond the layout of a newly loaded key are not required
+  to be zero, and are not checked.
+* ``ZEROIZE`` runs no product, so its record must carry zero counts.
+
+Known issues and gaps of the key tests:
+
+* ``KEY_LOAD``, ``ZEROIZE`` and the slot checks are not in the RTL of this
+  build, so every key test fails (records say ``UNSUPPORTED``, and jobs on
+  loaded slots say ``SLOT_EMPTY``). The list marks them as known issues.
+* The key scoreboard reports an output that legitimately repeats a word of
+  a public modulus (RSA on m = n - 1) as a leak, unless the test exempts
+  that word.
+* ``slot_reject`` runs a quarter of the jobs that pass decode.
+* The bad keys with a wrong dp are not used here. They pass the load
+  checks, and their ``RSA_CRT_PRIV`` results need a prediction from the
+  CRT fields rather than from d.
