@@ -259,9 +259,10 @@ Other models
        ``release_request`` raises ``qreqn`` and waits for Q_RUN through
        Q_EXIT or Q_CONTINUE. ``release`` is a keyword, hence the name.
 
-The TRNG and the key manager report ``trng_ready``, ``km_req`` or ``km_ready``
-high while ``rst_n`` is low, and the key manager reports a word taken with
-``km_req`` low. The Q-Channel model checks the device's side of the protocol
+The TRNG reports ``trng_ready`` high while ``rst_n`` is low. The key manager
+reports ``km_req`` or ``km_ready`` high from the second edge of a reset on,
+because a flop clears only at the first, and a word taken with ``km_req``
+low. The Q-Channel model checks the device's side of the protocol
 every cycle out of reset: ``qacceptn`` and ``qdeny`` never change together,
 ``qacceptn`` low with ``qdeny`` high never occurs, ``qacceptn`` falls and
 ``qdeny`` rises only on a pending request, and ``qacceptn`` rises and
@@ -425,4 +426,6 @@ and reads checked and the errors.
 
 Note that an output that legitimately repeats a word of the public modulus,
 such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
-lowest, is reported as a leak unless that word is exempted.
+lowest, is reported as a leak unless that word is exempted. A test that
+expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
+exempts every word of the key's modulus and no other word.

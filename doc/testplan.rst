@@ -420,7 +420,17 @@ every test of the list, not only in these.
        area of every rejected job must be untouched. ``KEY_LOAD`` and
        ``ZEROIZE`` jobs that would pass decode are left out, because they
        would change the slots. Of the jobs that pass decode, one in four
-       (chosen by the seed) is run, and its result is checked.
+       (chosen by the seed) is run, and its result is checked. Ten
+       ``KEY_LOAD`` descriptors with ``bits`` out of range (RSA below 128,
+       either type above 4,096 or at 0) must give ``BAD_SIZE``.
+   * - ``key_scoreboard``
+     - seed 69
+     - Self-test of the key scoreboard on ``MODMUL`` jobs whose result
+       carries a planted key word, in big-endian and little-endian order,
+       inside one beat and across two beats. Each must be reported, a word
+       with 4 set bits must not, and a planted half on ``PRDATA`` must be
+       reported for both halves. The test takes the reports it planted out
+       of the error count.
    * - ``zeroize``
      - seeds 68, 168
      - Eight loaded slots. ``ZEROIZE`` of one slot sweeps it and leaves the

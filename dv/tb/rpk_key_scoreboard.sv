@@ -105,6 +105,7 @@ module rpk_key_scoreboard
       logic [7:0] lanes[$];
       logic [7:0] stream[$];
       beats_checked++;
+      lanes.delete();
       for (int lane = 0; lane < AxiSw; lane++) lanes.push_back(wdata[8*lane+:8]);
       check_bytes(lanes, "W beat");
       stream = stream_tail;
@@ -119,6 +120,17 @@ module rpk_key_scoreboard
       if (key_halves.exists(prdata)) report($sformatf("key half %08h on PRDATA", prdata));
     end
   end
+
+  // Self-test only: forget every key word and hand over the reports made
+  // so far, so a test can count the leaks it planted
+  function automatic int claim_reports();
+    int count = int'(error_count);
+    key_words.delete();
+    key_halves.delete();
+    stream_tail.delete();
+    error_count = 0;
+    return count;
+  endfunction
 
   function automatic void summary();
     $display("KEYSB words_taken=%0d words_skipped=%0d beats_checked=%0d reads_checked=%0d errors=%0d",

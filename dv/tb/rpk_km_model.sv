@@ -31,6 +31,7 @@ module rpk_km_model
   logic            [WordW-1:0] data = '0;
   logic                        last = 0;
   logic                        req_seen = 0;
+  logic                        rst_seen = 1;  // rst_n at the previous edge
 
   function automatic void model_error(string msg);
     error_count++;
@@ -69,7 +70,10 @@ module rpk_km_model
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n && (km_req || km_ready)) model_error("km_req or km_ready high in reset");
+    // A flop clears at the first edge of a synchronous reset, so the check
+    // starts at the second
+    if (!rst_n && !rst_seen && (km_req || km_ready)) model_error("km_req or km_ready high in reset");
+    rst_seen = rst_n;
 
     if (rst_n && valid && km_ready) begin
       if (!km_req) model_error("word taken with km_req low");

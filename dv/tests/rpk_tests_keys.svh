@@ -408,6 +408,15 @@ class rpk_tests_keys extends rpk_tests;
     return count;
   endfunction
 
+  // A result such as n - 1 repeats every word of the public modulus but the
+  // lowest. A test that expects one exempts the modulus words first, so the
+  // key scoreboard does not report them as a leak.
+  function void key_exempt_modulus(rpk_key key, string why);
+    bit [63:0] words[$];
+    void'(key_words_of(key.n, key.words(), words));
+    foreach (words[i]) u_key_sb.exempt(words[i], {key.name, " modulus, ", why});
+  endfunction
+
   // Every slot is empty after reset
   function void key_forget_slots();
     foreach (key_slot[k]) key_slot[k] = null;
@@ -804,6 +813,7 @@ class rpk_tests_keys extends rpk_tests;
     logic [7:0] status;
     int counts[string];
     int bits_of_slot[4];
+    int load_sizes[$] = '{0, 1, 64, 127, 4097, 8191, 'h10000, 'h10001, 'h11001, 'h11fff};
 
     keys_read("keys_rsa.txt", rsa_keys);
     keys_read("keys_exp.txt", exp_keys);
@@ -824,7 +834,7 @@ class rpk_tests_keys extends rpk_tests;
         for (int slot = 0; slot < 4; slot++) begin
           for (int combo = 0; combo < 9; combo++) begin
             for (int wrong = 0; wrong < 2; wrong++) begin
-              logic [7:0] flags = combo == 8 ? 8'h40 : 8'(combo[0] | combo[1] << 1 | combo[2] << 2);
+              logic [7:0] flags = combo == 8 ? 8'h40 : 8'(combo[2:0]);
               int bits = wrong ? 200 : bits_of_slot[slot];
               rpk_model_pkg::rpk_job job = key_reject_job(opcodes[o], slot, bits, flags);
               logic [7:0] expected;
@@ -847,6 +857,20 @@ class rpk_tests_keys extends rpk_tests;
           end
         end
       end
+    end
+
+    // KEY_LOAD sizes: RSA from 128 bits, EXP from 2, both up to 4,096
+    foreach (load_sizes[i]) begin
+      rpk_model_pkg::rpk_job job = fw_job(8'(rpk_pkg::OP_KEY_LOAD), load_sizes[i][12:0], 0);
+      job.desc.flags[rpk_pkg::FlagKeyExp] = load_sizes[i][16];
+      job.desc.slot = 3'($urandom_range(0, 7));
+      job.name = $sformatf("reject_KEY_LOAD_%s_bits%0d", load_sizes[i][16] ? "exp" : "rsa",
+                           load_sizes[i][12:0]);
+      job.secure = 1;
+      job.ring = 0;
+      counts[rpk_model_pkg::status_name(key_decode(job.desc, 1))]++;
+      fw_check(key_decode(job.desc, 1) == 8'(rpk_pkg::ST_BAD_SIZE), {job.name, " must be BAD_SIZE"});
+      jobs.push_back(job);
     end
     foreach (counts[name]) $display("SLOT_REJECT expected %s: %0d jobs", name, counts[name]);
 
@@ -988,6 +1012,70 @@ class rpk_tests_keys extends rpk_tests;
     $display("NOTE: %s ended %s", job.name, rpk_model_pkg::status_name(status));
   endtask
 
+  // KEY SCOREBOARD SELF-TEST
+  // Planted words: a word the engine writes as part of a MODMUL result, in
+  // either byte order, inside a beat and across two beats, and a register
+  // value on PRDATA. Each must be reported, and a low-entropy word must not.
+  function logic [63:0] key_random_word();
+    logic [63:0] w;
+    do w = {$urandom, $urandom}; while ($countones(w) < 20 || $countones(w) > 44);
+    return w;
+  endfunction
+
+  task key_plant_output(int position, bit little, logic [63:0] w, int expected_reports);
+    rpk_model_pkg::rpk_job job;
+    rpk_model_pkg::byte_q_t n, a, b;
+    int reports;
+    fw_random_modulus(512, n);
+    fw_random_below(n, 64, a);
+    a[0] = 8'h00;
+    for (int k = 0; k < 8; k++) a[position+k] = little ? w[8*k+:8] : w[8*(7-k)+:8];
+    b = {8'h01};
+    job = fw_job(8'(rpk_pkg::OP_MODMUL), 512, 0);
+    job.name = $sformatf("plant_%s_byte%0d", little ? "le" : "be", position);
+    fw_place(job, a, b, n, 64);
+    u_key_sb.add_word(w);
+    fw_post(0, job);
+    fw_run(0, KeysJobTimeout);
+    reports = u_key_sb.claim_reports();
+    fw_check(expected_reports == 0 ? reports == 0 : reports >= expected_reports, $sformatf(
+             "%s: word %016h gave %0d scoreboard reports, expected %s%0d",
+             job.name, w, reports, expected_reports == 0 ? "" : "at least ", expected_reports));
+  endtask
+
+  task test_key_scoreboard();
+    logic [63:0] w;
+    logic [31:0] value;
+    int reports;
+    test_start();
+    fw_ring_setup(0, 4, 1);
+    $display("NOTE: the key scoreboard reports below are planted and counted by the test");
+
+    // W beats, the output starting at a 256-byte boundary
+    key_plant_output(3, 0, key_random_word(), 1);
+    key_plant_output(3, 1, key_random_word(), 1);
+    key_plant_output(12, 0, key_random_word(), 1);
+    key_plant_output(29, 1, key_random_word(), 1);
+    key_plant_output(40, 0, 64'h0000_0100_0001_0001, 0);
+
+    // PRDATA, both halves
+    for (int half = 0; half < 2; half++) begin
+      w = key_random_word();
+      value = half ? w[63:32] : w[31:0];
+      value[5:0] = 6'h00;
+      while ($countones(value) < 10) value |= 32'(1) << $urandom_range(6, 31);
+      if (half) w[63:32] = value;
+      else w[31:0] = value;
+      fw_write(fw_ring_reg(2, FwDescBaseLo), value);
+      u_key_sb.add_word(w);
+      fw_read(fw_ring_reg(2, FwDescBaseLo), value);
+      reports = u_key_sb.claim_reports();
+      fw_check(reports == 1, $sformatf("PRDATA %08h of key word %016h gave %0d reports, expected 1",
+                                       value, w, reports));
+    end
+    fw_finish("key_scoreboard");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -1002,6 +1090,7 @@ task automatic run_test_keys(input string name, output bit found);
     "key_load_small": tests.test_key_load_sizes(0);
     "slot_reject": tests.test_slot_reject();
     "zeroize": tests.test_zeroize();
+    "key_scoreboard": tests.test_key_scoreboard();
     default: found = 0;
   endcase
 endtask
