@@ -4,11 +4,12 @@ Exponent sequencer
 ``rpk_expseq`` runs one micro-programmed routine per job. A routine is a
 short list of instructions in a constant table (``rpk_expseq_rom``). The
 engine steps through it, driving the scratchpad port, the Montgomery pair,
-the add/inv unit and their buffer ports. Three helpers sit beside the
-engine:
+the add/inv unit, the TRNG port and the buffer ports. Four helpers sit
+beside the engine:
 
 - the mover, which copies words between any two endpoints,
 - the recoder, which turns the exponent into signed digits on the fly,
+- the ladder reader, which hands out exponent bits from the top down,
 - the operand checks, which look at the modulus as the mover copies it.
 
 Every unit command is issued through a registered valid/ready pair, and
@@ -21,13 +22,15 @@ Ports
 =================  ===========  =============================================
 Port               Direction    Use
 =================  ===========  =============================================
-``job``            seq          start, abort, done, status, product counts
+``job``            seq          start, abort, done, status, product counts,
+                                ``trng_timeout``
 ``spad``           requester    working half and key vault, 12-bit address
-``pair``           seq          steps, product stream, abort, clear
+``pair``           seq          steps, product stream, abort, clear,
+                                ``clearing``
 ``pair_buf``       requester    operand-file regions, N and n0'
 ``addinv``         seq          commands, done and flag, abort
 ``addinv_buf``     requester    add/inv buffers and n0'
-``trng_*``         in/out       not used in this build, ``trng_ready`` is low
+``trng_*``         in/out       random words, valid/ready
 =================  ===========  =============================================
 
 Instruction set
@@ -35,56 +38,83 @@ Instruction set
 
 An instruction is one ``instr_t`` (``rpk_expseq_pkg``). The table is
 written with small constructor functions, one row per instruction, with the
-program counter as the row key.
+program counter as the row key. Every instruction names a size, which sets
+the word count of its move, the ``len_a`` of its step and the ``words`` of
+its add/inv command. The sizes are s, h = ceil(s/2), h + 1, s + 1, s - 1,
+one word and ``ewords``.
 
 =================  ==========================================================
 Instruction        Action
 =================  ==========================================================
-``MOVE``           Copy s, ewords or one word from one endpoint to another,
-                   and wait until the last word is written. The check bit
-                   lets the operand checks see the words.
+``MOVE``           Copy words from one endpoint to another and wait until the
+                   last word is written. The check bit lets the operand
+                   checks see the words. Two options change the first word:
+                   bit 0 cleared (N - 1 of an odd N) and the add/inv flag
+                   added (the carry of an ``AI_ADDP``).
 ``STEP``           Issue one pair step with symbolic regions. With the
-                   repeat bit the step is issued 6 + j times (s = m 2^j).
+                   repeat bit the step is issued 6 + j times (size = m 2^j).
+                   A plain step takes B from one word or from size words.
 ``MSD``            Issue one step per exponent digit until the recoder ends.
-``AI``             Issue an add/inv command with s words.
+``LADDER``         Issue one ladder step per exponent bit, most significant
+                   first.
+``AI``             Issue an add/inv command.
 ``AI_WAIT``        Wait for the add/inv done and keep its flag.
 ``PAIR_WAIT``      Wait until every issued product is written and the pair
                    is idle.
 ``BRANCH``         Jump on a condition (always, even modulus, bad length,
-                   add/inv flag, no negative digit).
+                   add/inv flag set or clear, no negative digit, ``SLOT_EXP``,
+                   no ``BLIND``, no ``VERIFY``).
 ``DONE``           Wait until every unit is quiet, then end the job with a
-                   status.
+                   status. A secret routine runs the unit clear first.
 =================  ==========================================================
 
-Mover endpoints are a working-half word address (``EP_SPAD``), a pair
-buffer select (``EP_PAIR``), an add/inv buffer select (``EP_AI``) and the
-plain-product stream (``EP_STREAM``, source only). Reads and writes of one
-transfer overlap. A read is issued only while the four-word skid FIFO has
-room for it and for every word still in flight, so the mover keeps one word
-per cycle at the fixed read latency and simply stalls when the destination
-withholds ``gnt``. When source and destination share a port, the write wins.
-The mover never writes the key vault, because every scratchpad endpoint is a
-working-half address.
+Mover endpoints are a working-half word address (``EP_SPAD``), a key field
+of the job's slot (``EP_VAULT``), a pair buffer select (``EP_PAIR``), an
+add/inv buffer select (``EP_AI``), and three word sources: the plain-product
+stream (``EP_STREAM``), the TRNG port (``EP_TRNG``) and zero words
+(``EP_ZERO``). An endpoint may start h or s words above its base. A vault
+address is VaultBase + 256 slot + the field offset of the slot layout, and
+the seven field bases are computed once at job start.
+
+Reads and writes of one transfer overlap. A port read is issued only while
+the four-word skid FIFO has room for it and for every word still in flight,
+so the mover keeps one word per cycle at the fixed read latency and simply
+stalls when the destination withholds ``gnt``. When source and destination
+share a port, the write wins. Every scratchpad write goes to the working
+half.
+
+Key firewall
+------------
+
+Key words may enter the units' own buffers and the sequencer's registers,
+never the working half. The mover drops every word of a transfer whose
+source is the vault when its destination is the scratchpad, so such a
+transfer cannot write the working half even if a routine asked for it. No
+routine asks for it, and the checker asserts both facts. The exponent
+readers take their words from the vault straight into their own registers.
+Values derived from key words (blinded exponents, half results, r^-1) are
+kept in the working half from ``WorkScratch`` up, which the host sweeps
+after every secret job.
 
 Operand regions
 ---------------
 
-==========  ======  ===========================================
+==========  ======  ==================================================
 Region      Name    Contents
-==========  ======  ===========================================
+==========  ======  ==================================================
 0           RegR2   R^2 mod N
-1           RegS    base, then its squares
-2           RegC    positive accumulator, C
-3           RegD    negative accumulator, D
-==========  ======  ===========================================
+1           RegS    base, then its squares, ladder R1
+2           RegC    positive accumulator, ladder R0
+3           RegD    negative or dummy accumulator, spare R mod N
+==========  ======  ==================================================
 
 Routines
 --------
 
-Every routine starts with the operand checks. The modulus is copied into
-the pair's N buffer (and the add/inv N buffer), and the checks look at word
-0 and word s-1 as they pass. The branches then run in this order, so the
-first failing check gives the status:
+Every routine that reads N from memory starts with the operand checks. The
+modulus is copied into the pair's N buffer (and the add/inv N buffer), and
+the checks look at word 0 and word s-1 as they pass. The branches then run
+in this order, so the first failing check gives the status:
 
 #. N even gives ``ST_EVEN_MODULUS``.
 #. The top word of N is not exactly ``bits`` long, meaning a bit above bit
@@ -92,7 +122,8 @@ first failing check gives the status:
 #. A base or operand at least N gives ``ST_OPERAND_RANGE`` (``AI_CMP``
    against the add/inv N buffer).
 
-No product runs and WorkOut is not written before these checks pass.
+A modulus from a slot was checked by ``KEY_LOAD``, so only the range check
+runs. No product runs and WorkOut is not written before these checks pass.
 
 R^2 mod N comes from ``AI_R2`` (2^m R mod N with s = m 2^j), moved into
 RegR2 and squared 6 + j times on mont0. n0' comes from ``AI_N0`` and is
@@ -133,52 +164,157 @@ At the end:
   binary digits (positions 0 to ebits-1, C only). The result is C*1.
 
 Exponent bits at or above ``ebits`` are ignored, so exponent 0 gives 1 and
-base 0 gives 0 for a nonzero exponent. Opcodes other than MODMUL, MODINV and
-MODEXP_PUB end at once with ``ST_UNSUPPORTED``.
+base 0 gives 0 for a nonzero exponent. ``KEY_LOAD`` and ``ZEROIZE`` end at
+once with ``ST_UNSUPPORTED``, because the host runs them.
 
-Signed-digit recoder
---------------------
+Ladder
+~~~~~~
 
-The recoder reads the exponent one word at a time from WorkB and keeps the
-current and the next word. For bit e_i, the next bit e_(i+1) and carry c it
-forms c' = maj(e_i, e_(i+1), c) and the digit e_i + c - 2c'. A digit is
-nonzero when e_i xor c is set, and negative when it is nonzero and e_(i+1)
-is set. Words past ``ewords`` are filled with zero without a read. One read
-is in flight at a time, which is enough because every word feeds 64 steps.
+The ladder reads the exponent from the top word down, with one word in use
+and the next one read ahead. The top word is shifted on load so that bit
+(bits - 1) mod 64 comes first, and bits above it are ignored. For each bit
+both instances run one modular step with P = R0 (RegC) and Q = R1 (RegS).
+mont0 computes A = R0 into R0 and mont1 A = R1 into R1, and both take B
+from P on a 0 bit and from Q on a 1 bit. The bit therefore only changes the
+B select inside the step register. Regions, sizes and timing are the same
+for both bit values, and every step has both products. R0 starts as
+R mod N and R1 as base R, so R0 ends as base^e R.
+
+MODEXP_SEC
+~~~~~~~~~~
+
+The modulus and exponent come from memory (B, ``ebits`` ladder bits) or
+from an EXP slot (64s bits). Without a slot the memory checks run first.
+The routine builds R^2, then R1 = base R, R0 = R mod N and a spare
+R mod N in RegD, runs the ladder, and converts R0 out of Montgomery form
+into WorkOut.
+
+With ``BLIND`` (prime EXP slots only), the ladder runs over the s + 1 words
+of x' = x + r (N - 1) for one TRNG word r:
+
+#. N - 1 goes to RegC and r to RegD, and one plain step with a one-word B
+   sends r (N - 1) to the stream, s + 1 words, which the mover writes to the
+   working half.
+#. ``AI_CMP`` of the zero buffer (select 6) against x sets the zero-exponent
+   bit when x = 0.
+#. ``AI_ADDP`` adds x and the low s words. The result goes back to the
+   working half, and the top word is moved onto itself with the carry added.
+   The top word of r (N - 1) is at most r - 1, so this add cannot overflow.
+
+x' is a multiple of N - 1 when x = 0, so the ladder gives 0 for base 0 where
+0^0 is 1. The final conversion therefore reads RegD (R mod N) in place of
+R0 when the zero-exponent bit is set. The choice is made in the step
+register and costs no cycle.
+
+RSA_CRT_PRIV
+~~~~~~~~~~~~
+
+n, p, q, dp, dq, qinv and e come from an RSA slot. The pair has one N buffer
+and one n0', so the two halves run one after the other and every per-modulus
+value is kept in the working half. The steps are:
+
+#. n into both N buffers, m < n (``ST_OPERAND_RANGE``), n0'(n) and
+   R^2 mod n, both kept.
+#. With ``BLIND``: r from s - 1 TRNG words with a zero top word, r^e on
+   binary digits right to left over the bit length of e with the exponent
+   word read from the slot, and m_b = m r^e mod n. Without it m_b = m. m_b
+   is kept zero-extended to 2h words.
+#. For p, then q: n0', R^2 mod p from ``AI_R2`` and 6 + j squarings at h
+   words, m_b mod p in Montgomery form as
+   mont(mL, R2p) + mont(mont(mH, R2p), R2p) with ``AI_ADD``, and R mod p.
+   mL is words 0 to h - 1 of m_b and mH words h to 2h - 1. Each Montgomery
+   product here has one operand below p and the other below R, so it stays
+   below 2p. With ``BLIND`` also dp' = dp + r_p (p - 1) from one TRNG word
+   (a plain step of h by one word, then ``AI_ADDP`` over h + 1 words with dp
+   zero-extended).
+#. With ``BLIND``, n goes back into the add/inv unit and ``AI_INV`` of r
+   starts. It runs during both ladders and is waited for only after them.
+#. The q ladder over 64h bits of dq (or 64(h + 1) of dq'), and m_q = R0*1.
+   Then the p ladder, whose result x_p = m_p R stays in Montgomery form.
+#. Garner: mont(m_q, R2p) = m_q R mod p (m_q may exceed p), the difference
+   x_p - m_q R mod p with ``AI_SUB``, hval = mont(difference, qinv) in normal
+   form, the plain product q hval (h by h words), and m = m_q + q hval mod n
+   with ``AI_ADD``. p and q may be stored in either order.
+#. With ``BLIND``: a set inverse flag ends the job with
+   ``ST_NOT_INVERTIBLE``. Otherwise the result is mont(mont(m, r^-1), R2n).
+#. With ``VERIFY``: the result is raised to e with binary digits and
+   compared with m by two ``AI_CMP`` (a >= b and b >= a). A mismatch gives
+   ``ST_VERIFY_FAULT``. The result is held in the working half and copied to
+   WorkOut only after the check passes.
+
+The binary digit loops of r^e and of the check multiply on every digit.
+mont1 multiplies C on a 1 digit and the dummy accumulator D on a 0 digit, so
+the counts depend only on the bit length of e.
+
+Random words
+~~~~~~~~~~~~
+
+A TRNG word is a mover source. ``trng_ready`` is high only while the mover
+waits for a word and has room for it. The sequencer counts the cycles in
+which ``trng_ready`` is high and ``trng_valid`` low, restarting at every
+word taken. When ``trng_timeout`` is not 0 and the count reaches it, the job
+leaves like an abort in the next cycle, with ``ST_ENTROPY_TIMEOUT``. A word
+offered in that cycle may be taken and is dropped. The timeout is taken from
+the job port at start.
+
+Clearing exit
+~~~~~~~~~~~~~
+
+Every MODEXP_SEC and RSA_CRT_PRIV job ends through the unit clear, whatever
+its status: a pulse of ``pair.clear`` and ``AI_CLEAR``, after which the
+sequencer waits for ``addinv.done``, ``pair.idle`` and a low
+``pair.clearing`` before it pulses ``job.done``. The mover FIFO, the
+recoder and ladder word registers, the step register and the add/inv flag
+are zeroed in the same cycle. The clear cannot be cut short. An abort that
+arrives during it only turns the status into ``ST_ABORTED``, and WorkOut
+has already been written in that case, which the host ignores for an
+aborted job.
+
+The same clear runs once after reset, before ``job.idle`` first rises, so
+every unit buffer is zero after reset. Public routines do not clear on a
+normal end.
 
 Product counts
 --------------
 
 The job record carries the number of ``product_done`` pulses of each
 multiplier from start to done. For a routine that ends with ``ST_OK`` they
-are:
+are as below, with q_s = 6 + j for s = m 2^j, q_h the same for h, k the bit
+length of e and L the ladder length.
 
 ============  ===========================================  ==================
 Routine       mont0                                        mont1
 ============  ===========================================  ==================
-MODMUL        (6 + j) + 2                                  0
+MODMUL        q_s + 2                                      0
 MODINV        0                                            0
-MODEXP_PUB    (6 + j) + 3 + (ebits + carry - 1) + 1,       nonzero digits
+MODEXP_PUB    q_s + 3 + (ebits + carry - 1) + 1,           nonzero digits
               plus 1 with a negative digit, plus           (NAF weight),
               2 + (ebits - 1) on a rerun                   plus the binary
                                                            weight on a rerun
+MODEXP_SEC    q_s + 4 + L, plus 1 with ``BLIND``           L
+RSA_CRT_PRIV  q_s + 2 (q_h + 4) + 2L + 4, plus             2L, plus k with
+              k + 7 with ``BLIND``, plus k + 3 with        ``BLIND``, plus k
+              ``VERIFY``                                   with ``VERIFY``
 ============  ===========================================  ==================
 
-Here carry is 1 when the recoding adds the top digit. A job that ends on a
-failed operand check has no products.
+L is ebits, 64s or 64(s + 1) for MODEXP_SEC, and 64h or 64(h + 1) for
+each RSA half. Here carry is 1 when the recoding adds the top digit. A job
+that ends on a failed operand check has no products. Both secret counts,
+and the cycle count at fixed memory latency, depend only on the opcode, the
+flags, s, ebits and k.
 
 Abort
 -----
 
-``job.abort`` stops the engine in any state. In the next cycle we pulse
-``pair.abort`` and ``addinv.abort`` and flush the mover and the recoder. A
-pending step or add/inv command stays valid through that cycle and is
-withdrawn after it, because each unit sees only its own abort pulse and its
-handshake allows a withdrawal only together with that pulse. Words of reads
-already granted are dropped as they return. When the mover is empty, the
-pair is idle and the add/inv unit is not busy, we pulse ``pair.clear``,
-issue ``AI_CLEAR`` and wait for both to finish before ``job.done`` with
-``ST_ABORTED``.
+``job.abort`` stops the engine in any state of a running routine. In the
+next cycle we pulse ``pair.abort`` and ``addinv.abort`` and flush the mover,
+the recoder and the ladder. A pending step or add/inv command stays valid
+through that cycle and is withdrawn after it, because each unit sees only
+its own abort pulse and its handshake allows a withdrawal only together with
+that pulse. Words of reads already granted are dropped as they return. When
+the mover is empty, the pair is idle and the add/inv unit is not busy, we
+run the unit clear and then pulse ``job.done`` with ``ST_ABORTED``. An entropy
+timeout takes the same path.
 
 The engine waits three cycles after the abort pulses and after the clear
 before it trusts ``pair.idle`` and ``addinv.busy``, because a unit may
@@ -187,10 +323,10 @@ longer than that to drop ``idle`` after ``pair.clear`` breaks this
 sequence.
 
 A product that ends just as the abort arrives still gives a
-``product_done`` pulse in the cycle of ``pair.abort``. The counts of issued products that
-``PAIR_WAIT`` and ``DONE`` wait on are therefore held at zero outside a
-running routine, so such a pulse cannot leave a count behind for the next
-job. The pulse is still counted in the record of the aborted job.
+``product_done`` pulse in the cycle of ``pair.abort``. The counts of issued
+products that ``PAIR_WAIT`` and ``DONE`` wait on are therefore held at zero
+outside a running routine, so such a pulse cannot leave a count behind for
+the next job. The pulse is still counted in the record of the aborted job.
 
 Verification
 ------------
@@ -199,22 +335,48 @@ The unit testbench (``dv/unit/expseq``) runs the sequencer against
 behavioural models of the pair, the add/inv unit and the scratchpad port.
 The pair model computes with word-serial Montgomery reduction using the n0'
 that the routine loaded, so a wrong n0' or a wrong R^2 gives a wrong
-result. The models withhold ``gnt`` and ``step_ready`` at random, report
-any contract violation (operand not below N, clear while busy, INV with
-dst equal to a), and the add/inv model fills its scratch buffers with junk
-after every inverse. Region words above s and exponent bits above ebits are
-filled with junk too.
+result. It also runs plain products into a region or onto the stream and
+ladder steps with both instances. The add/inv model runs ``AI_ADDP``, reads
+select 6 as zero and lets no abort cut ``AI_CLEAR`` short. The models
+withhold ``gnt``, ``step_ready`` and the stream at random, report any
+contract violation (neither operand below N, clear while busy, INV with dst
+equal to a), and the add/inv model fills its scratch buffers with junk after
+every inverse. Region words above s and exponent bits above ebits are filled
+with junk too. The scratchpad model holds the key slots that a case
+preloads, in the layouts of the interface note, and a TRNG source in the
+testbench offers the case's words after a set number of waiting cycles and
+can stop for good.
 
 Expected values come from ``gen_expseq_cases.py`` (Python ``pow``), which
-writes the case files ``expseq_*.txt``. Every case checks the status, the
-result or an untouched WorkOut, and the product counts where the table above
-gives them. After an abort the model buffers must all read zero. The bound
-checker ``rpk_expseq_checker`` holds the port assertions: a step or an
-add/inv command held until accepted unless the abort pulse of its unit is
-high, other requests held until granted unless the job is aborted, no
-scratchpad write into the vault,
-one job at a time, no issued product still counted while the sequencer is
-idle, clear only while idle, and ``trng_ready`` low.
+writes the case files ``expseq_*.txt``. Small RSA keys are built there from
+random primes, and 1,024- and 2,048-bit keys come from the cryptography
+package, which draws them from the system's random source, so a new run of
+the generator writes new keys into ``expseq_rsa_large``. Every case checks
+the status, the result or an untouched WorkOut, and the product counts
+where the table above gives them. After every secret job, abort and reset
+the testbench also checks that:
+
+- every model buffer, N and both n0' registers read zero,
+- the mover FIFO, the recoder and ladder words and the step register are
+  zero,
+- no job without a slot read the vault and no job wrote it,
+- after a slot job with a random message, no word of p, q, dp, dq, qinv or
+  the EXP exponent is found in the working half (special messages such as
+  n - 1 give derived values equal to key words, so they are not scanned),
+- cases of one group (one key size, flags and bit length of e) take the same
+  cycle count and product counts. This check runs only with nothing
+  withheld by the models, where the run length is repeatable.
+
+The bound checker ``rpk_expseq_checker`` holds the port assertions: a step
+or an add/inv command held until accepted unless the abort pulse of its unit
+is high, other requests held until granted unless the job is aborted or
+stops on an entropy timeout, no
+scratchpad write into the vault, no mover write while the source is the
+vault and no transfer from the vault to the scratchpad started, one job at
+a time, no issued product still counted while the sequencer is idle, clear
+only while idle, no pair abort during a clear, ``trng_ready`` only inside a
+job and held until a word, an abort or the timeout, and the pair clear and
+``AI_CLEAR`` after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full) and the fixed read latency of the source.
 
@@ -227,57 +389,105 @@ Case file               Cases  Contents
 ``expseq_modexp_pub``   67     document example, e = 0, 1, 5, 65537, carry at
                                8 and 70 bits, base 0 and N-1, range, even,
                                short N, reruns, 1,000 and 4,096-bit exponents
-``expseq_unsupported``  4      MODEXP_SEC, RSA_CRT_PRIV, KEY_LOAD, ZEROIZE
+``expseq_unsupported``  2      KEY_LOAD, ZEROIZE
 ``expseq_random``       48     random opcode, s from 1 to 16 (odd, powers of
                                two and mixed), operands and exponents
 ``expseq_abort``        18     six aborts and three resets in mid-job, each
-                               followed by a clean job, which after a reset
-                               starts in the first cycle out of reset
+                               followed by a clean job
+``expseq_modexp_sec``   122    s = 1, 2, 3: memory exponent, EXP slot with
+                               and without ``BLIND``, exponent 0 and 1, base
+                               0, 1 and N-1, all-ones exponent, r = 2^64 - 1,
+                               range and memory modulus checks, TRNG
+                               starvation that ends, a wait one cycle short of
+                               the timeout, at the timeout, a stopped source
+``expseq_rsa``          218    s = 2, 3, 4 with e = 65537 and 3, every
+                               combination of ``BLIND`` and ``VERIFY``, m = 0,
+                               1, n-1 and a multiple of p, range, swapped p
+                               and q, a wrong dp (``ST_VERIFY_FAULT``), r a
+                               multiple of p (``ST_NOT_INVERTIBLE``), TRNG
+                               starvation and a source stopped at each of the
+                               three fills
+``expseq_rsa_large``    8      1,024-bit keys of the cryptography package,
+                               e = 65537 and 3, and one RSA-2048 job with
+                               ``BLIND`` and ``VERIFY``
+``expseq_secret_abort`` 30     aborts of RSA and MODEXP_SEC jobs from the
+                               first cycles to inside the final clear, and a
+                               reset of each, every one followed by a clean
+                               job
 ======================  =====  ===============================================
 
 The abort sweep (``+abort_sweep=<case>``) takes one case from a file and
 aborts it in every cycle of its clean run, each abort followed by the same
 case run cleanly. It runs at 0 percent hold-off, where the run length is
 repeatable, on ``pub_s1_e65537``, ``pub_s1_rerun_e7`` (the binary rerun),
-``modmul_s2_random`` and ``modinv_s2_random``. An abort that leaves state
-behind shows up as a wrong result, a wrong count or a watchdog on the clean
-run.
+``modmul_s2_random`` and ``modinv_s2_random``. The secret sweeps add
+``+abort_stride=29`` and abort every 29th cycle plus every one of the last
+160 cycles, which hold the final clear. They run on
+``rsa_s2_e65537_blind_verify_random0``, ``sec_blind_s2_random0`` and
+``sec_mem_s2_random0``. An abort that leaves state behind shows up as a
+wrong result, a wrong count, a buffer that is not zero or a watchdog on the
+clean run.
 
 ``make -C dv/unit/expseq test`` runs every file against the models with
-0, 20 and 60 percent of requests held off by the models, then the four
-abort sweeps, and ``make -C dv/unit/expseq real`` runs the same files and
-sweeps against ``rtl/mont`` and ``rtl/addinv`` in place of the two unit
-models. The buffer check after an abort and the model contract checks need
-the models, so they are skipped in the ``real`` run. Both targets start
-from a random initial state.
+0, 20 and 60 percent of requests held off by the models, then the seven
+abort sweeps. ``make -C dv/unit/expseq real`` runs the public files and
+their four sweeps against ``rtl/mont`` and ``rtl/addinv`` in place of the
+two unit models. The buffer check after an abort and the model contract
+checks need the models, so they are skipped in the ``real`` run. Both
+targets start from a random initial state.
 
 =========================  ============================  ===================
 Target                     Units                         Result
 =========================  ============================  ===================
-``test``                   behavioural models            199 of 199 pass at
-                                                         each rate, and
+``test``                   behavioural models            every case of the
+                                                         ten files passes at
+                                                         each rate (575
+                                                         cases), and every
+                                                         job of the seven
+                                                         abort sweeps passes
+                                                         (1,197, 1,357, 833,
+                                                         631, 739, 601 and
+                                                         475 jobs)
+``real``                   ``rtl/mont``, ``rtl/addinv``  197 of 197 public
+                                                         cases pass, and
                                                          every job of the
                                                          four abort sweeps
-                                                         passes (1,197,
-                                                         1,357, 833 and 631
-                                                         jobs)
-``real``                   ``rtl/mont``, ``rtl/addinv``  199 of 199 pass,
-                                                         and every job of
-                                                         the four abort
-                                                         sweeps passes
-                                                         (3,473, 5,019,
-                                                         3,177 and 4,211
-                                                         jobs)
+                                                         passes (3,473,
+                                                         5,019, 3,177 and
+                                                         4,211 jobs)
 =========================  ============================  ===================
+
+Cycle counts of one job from ``job.start`` to ``job.done``, taken from the
+0 percent run of ``make -C dv/unit/expseq test`` with the unit models, are:
+
+==============================  =====  =========  =======  =======
+Job                             s      Cycles     mont0    mont1
+==============================  =====  =========  =======  =======
+MODEXP_SEC, memory, 100 bits    2      2,412      111      100
+MODEXP_SEC, EXP slot            2      2,941      139      128
+MODEXP_SEC, EXP slot, BLIND     2      4,246      204      192
+RSA_CRT_PRIV                    2      3,311      159      128
+RSA_CRT_PRIV, BLIND, VERIFY     2      6,223      331      290
+RSA_CRT_PRIV                    16     100,453    1,064    1,024
+RSA_CRT_PRIV, BLIND, VERIFY     16     125,778    1,236    1,186
+RSA_CRT_PRIV, BLIND, VERIFY     32     723,546    2,263    2,210
+==============================  =====  =========  =======  =======
+
+The RSA figures are for e = 65537.
 
 Known limits
 ------------
 
-- The ``EP_STREAM`` endpoint, plain pair steps and scratchpad-to-scratchpad
-  transfers are built but no routine of this build uses them, and no test
-  covers them.
-- A digit step is issued one cycle after the previous step is accepted,
-  because the step register is loaded from the recoder after the handshake.
+- The secret files do not run against the real units yet. The add/inv unit
+  of this build has no ``AI_ADDP`` and does not read select 6 as zero, and
+  the pair does not drive ``pair.clearing``.
+- The RSA-2048 figure above is the sequencer's time from ``job.start`` to
+  ``job.done`` with the unit models, whose modular product takes
+  s^2 + 2s + 20 cycles against 278 for the real pair at h = 16. The
+  750,000-cycle target counts from the doorbell to the completion record at
+  the top level with 100-cycle memory, which is not measured here.
+- A digit or ladder step is issued one cycle after the previous step is
+  accepted, because the step register is loaded after the handshake.
 - mont0 counts of MODEXP_PUB follow the routine as written here. Dropping
   the last squaring is allowed, so another routine can give fewer products.
 - The models report their new idle and busy state one cycle after an abort
@@ -286,5 +496,8 @@ Known limits
 - Flushing the mover on abort only shortens the abort. A flush that did
   nothing would let the transfer finish before the clear, and no test
   measures the abort time.
-- The abort sweeps cover s = 1 and 2 only. Larger s is aborted only at
-  the fixed cycles of ``expseq_abort``.
+- The public abort sweeps cover s = 1 and 2 only, and the secret sweeps
+  s = 2 with a stride. Larger s is aborted only at the fixed cycles of the
+  abort files.
+- The working-half scan for key words is a heuristic on top of the
+  structural rule, and it skips messages that are not random.

@@ -24,6 +24,7 @@ module rpk_expseq_checker
     input logic             step_ready,
     input logic             pair_abort,
     input logic             pair_clear,
+    input logic             pair_clearing,
     input logic             pair_idle,
     input logic       [2:0] outstanding0,
     input logic       [2:0] outstanding1,
@@ -50,7 +51,17 @@ module rpk_expseq_checker
     input logic [WidxW-1:0] ai_buf_addr,
     input logic [WordW-1:0] ai_buf_wdata,
 
-    input logic trng_ready
+    input logic trng_valid,
+    input logic trng_ready,
+    input logic entropy_timeout,
+    input logic flushing,  // the cycle after a job abort or an entropy timeout
+
+    // sequencer state
+    input logic secret,
+    input logic mover_from_vault,
+    input logic mover_start,
+    input logic mover_start_vault,
+    input logic mover_start_spad
 );
 
   default clocking cb @(posedge clk);
@@ -77,18 +88,24 @@ module rpk_expseq_checker
   assert property (job_idle |-> outstanding0 == '0 && outstanding1 == '0);
   a_no_step_while_idle :
   assert property (step_valid |-> job_open);
+  // The clear after reset is the only command outside a job.
   a_no_command_while_idle :
-  assert property (ai_valid |-> job_open);
+  assert property (ai_valid |-> job_open || ai_cmd.op == AI_CLEAR);
 
   // VALID HELD UNTIL READY
-  // Only a job abort may withdraw a request. A step or command goes only
-  // with the abort pulse of its own unit, which the unit can see.
+  // Only a job abort or an entropy timeout may withdraw a request. A step
+  // or command goes only with the abort pulse of its own unit, which the
+  // unit can see.
+  logic stopping;
+
+  assign stopping = job_abort || entropy_timeout || flushing;
+
   a_step_held :
   assert property (step_valid && !step_ready && !pair_abort |=> step_valid && $stable(step));
   a_ai_held :
   assert property (ai_valid && !ai_ready && !ai_abort |=> ai_valid && $stable(ai_cmd));
   a_spad_held :
-  assert property (spad_req && !spad_gnt && !job_abort |=> spad_req && $stable(
+  assert property (spad_req && !spad_gnt && !stopping |=> spad_req && $stable(
       spad_we
   ) && $stable(
       spad_addr
@@ -96,7 +113,7 @@ module rpk_expseq_checker
       spad_wdata
   )));
   a_pair_buf_held :
-  assert property (pair_buf_req && !pair_buf_gnt && !job_abort |=> pair_buf_req && $stable(
+  assert property (pair_buf_req && !pair_buf_gnt && !stopping |=> pair_buf_req && $stable(
       pair_buf_we
   ) && $stable(
       pair_buf_sel
@@ -106,7 +123,7 @@ module rpk_expseq_checker
       pair_buf_wdata
   )));
   a_ai_buf_held :
-  assert property (ai_buf_req && !ai_buf_gnt && !job_abort |=> ai_buf_req && $stable(
+  assert property (ai_buf_req && !ai_buf_gnt && !stopping |=> ai_buf_req && $stable(
       ai_buf_we
   ) && $stable(
       ai_buf_sel
@@ -139,9 +156,41 @@ module rpk_expseq_checker
   assert property (pair_clear |-> pair_idle);
   a_clear_pulse :
   assert property (pair_clear |=> !pair_clear);
+  a_no_abort_in_clear :
+  assert property (pair_clearing |-> !pair_abort);
 
-  a_no_entropy :
-  assert property (!trng_ready);
+  // CLEARING EXIT
+  // Every secret job pulses the pair clear and has AI_CLEAR accepted after
+  // its last product, before its done.
+  logic pair_cleared;
+  logic ai_cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start || step_valid) begin
+      pair_cleared <= 1'b0;
+      ai_cleared   <= 1'b0;
+    end else begin
+      if (pair_clear) pair_cleared <= 1'b1;
+      if (ai_valid && ai_ready && ai_cmd.op == AI_CLEAR) ai_cleared <= 1'b1;
+    end
+  end
+
+  a_secret_done_after_clear :
+  assert property (job_done && secret |-> pair_cleared && ai_cleared && pair_idle);
+
+  // KEY FIREWALL
+  a_vault_word_never_written :
+  assert property (mover_from_vault |-> !(spad_req && spad_we));
+  a_no_vault_to_spad_transfer :
+  assert property (mover_start && mover_start_vault |-> !mover_start_spad);
+
+  // ENTROPY PORT
+  a_entropy_in_job :
+  assert property (trng_ready |-> job_open);
+  // A wait ends with a word, an abort or the timeout, which stops the job
+  // one cycle after it is detected.
+  a_entropy_held :
+  assert property (trng_ready && !trng_valid && !job_abort && !entropy_timeout |=> trng_ready);
 
 endmodule
 
@@ -162,6 +211,7 @@ bind rpk_expseq rpk_expseq_checker u_expseq_checker (
     .step_ready    (pair.step_ready),
     .pair_abort    (pair.abort),
     .pair_clear    (pair.clear),
+    .pair_clearing (pair.clearing),
     .pair_idle     (pair.idle),
     .outstanding0  (outstanding0_q),
     .outstanding1  (outstanding1_q),
@@ -181,5 +231,13 @@ bind rpk_expseq rpk_expseq_checker u_expseq_checker (
     .ai_buf_sel    (addinv_buf.sel),
     .ai_buf_addr   (addinv_buf.addr),
     .ai_buf_wdata  (addinv_buf.wdata),
-    .trng_ready    (trng_ready)
+    .trng_valid    (trng_valid),
+    .trng_ready    (trng_ready),
+    .entropy_timeout(entropy_timeout),
+    .flushing        (mover_flush),
+    .secret        (secret_q),
+    .mover_from_vault(u_mover.src_kind_q == rpk_expseq_pkg::EP_VAULT),
+    .mover_start     (mover_start),
+    .mover_start_vault(instr.src.kind == rpk_expseq_pkg::EP_VAULT),
+    .mover_start_spad (instr.dst.kind == rpk_expseq_pkg::EP_SPAD)
 );

@@ -4,6 +4,8 @@ import math
 import pathlib
 import random
 
+from cryptography.hazmat.primitives.asymmetric import rsa
+
 OP_MODMUL = 0x01
 OP_MODEXP_PUB = 0x02
 OP_MODEXP_SEC = 0x03
@@ -18,7 +20,13 @@ ST_EVEN_MODULUS = 0x10
 ST_MODULUS_LENGTH = 0x11
 ST_OPERAND_RANGE = 0x12
 ST_NOT_INVERTIBLE = 0x13
+ST_VERIFY_FAULT = 0x14
+ST_ENTROPY_TIMEOUT = 0x16
 ST_ABORTED = 0x21
+
+FLAG_BLIND = 1 << 0
+FLAG_VERIFY = 1 << 1
+FLAG_SLOT_EXP = 1 << 2
 
 REGION_WORDS = 64
 UNCHECKED = -1
@@ -74,16 +82,22 @@ class Writer:
         self.lines = []
 
     def add(self, name, op, bits, n, a=0, b=0, ebits=0, status=ST_OK, result=0,
-            products0=UNCHECKED, products1=UNCHECKED, abort_at=0, reset_at=0):
+            products0=UNCHECKED, products1=UNCHECKED, abort_at=0, reset_at=0, flags=0,
+            slot=0, key=None, trng=(), trng_gap=0, trng_stop=-1, timeout=0, group="-"):
         s = words_of(bits)
-        b_words = words_of(ebits) if op == OP_MODEXP_PUB else s
+        b_words = words_of(ebits) if op in (OP_MODEXP_PUB, OP_MODEXP_SEC) and ebits else s
+        key = key or {}
+        trng_value = sum(word << (64 * i) for i, word in enumerate(trng))
         fields = [
-            name, f"{op:x}", str(bits), str(ebits),
+            name, f"{op:x}", str(bits), str(ebits), f"{flags:x}", str(slot),
+            str(key.get("e", 0).bit_length()),
             f"{with_junk(self.rng, n, s):x}",
             f"{with_junk(self.rng, a, s):x}",
             f"{with_junk(self.rng, b, b_words):x}",
+        ] + [f"{key.get(field, 0):x}" for field in ("e", "p", "q", "dp", "dq", "qinv")] + [
+            f"{trng_value:x}", str(len(trng)), str(trng_gap), str(trng_stop), str(timeout),
             f"{status:x}", f"{result:x}",
-            str(products0), str(products1), str(abort_at), str(reset_at),
+            str(products0), str(products1), str(abort_at), str(reset_at), group,
         ]
         self.lines.append(" ".join(fields))
 
@@ -241,8 +255,7 @@ def random_cases(w, rng):
 
 def unsupported_cases(w, rng):
     n = odd_modulus(rng, 128)
-    for name, op in (("sec", OP_MODEXP_SEC), ("crt", OP_RSA_CRT_PRIV),
-                     ("key_load", OP_KEY_LOAD), ("zeroize", OP_ZEROIZE)):
+    for name, op in (("key_load", OP_KEY_LOAD), ("zeroize", OP_ZEROIZE)):
         w.add(f"unsupported_{name}", op, 128, n, 3, 5, 3, status=ST_UNSUPPORTED,
               products0=0, products1=0)
 
@@ -276,6 +289,303 @@ def abort_cases(w, rng):
             w.add(f"after_{kind}_{name}", op, bits, n, a, b % n, result=a * (b % n) % n)
 
 
+# SECRET ROUTINES
+def is_probable_prime(n, rng):
+    if n < 4:
+        return n in (2, 3)
+    if n % 2 == 0:
+        return False
+    d, r = n - 1, 0
+    while d % 2 == 0:
+        d //= 2
+        r += 1
+    for _ in range(40):
+        x = pow(rng.randrange(2, n - 1), d, n)
+        if x in (1, n - 1):
+            continue
+        for _ in range(r - 1):
+            x = x * x % n
+            if x == n - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def random_prime(rng, bits):
+    while True:
+        candidate = rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+        if is_probable_prime(candidate, rng):
+            return candidate
+
+
+def rsa_key(p, q, e):
+    n = p * q
+    d = pow(e, -1, (p - 1) * (q - 1))
+    return {"n": n, "e": e, "d": d, "p": p, "q": q, "dp": d % (p - 1), "dq": d % (q - 1),
+            "qinv": pow(q, -1, p)}
+
+
+# Primes of 64h bits each with n of exactly `bits` bits, so that p and q fill
+# their h slot words the way KEY_LOAD requires (nonzero top word).
+def small_rsa_key(rng, bits, e=65537):
+    s = words_of(bits)
+    h = (s + 1) // 2
+    low = max(64 * (h - 1) + 1, bits - 64 * h)
+    while True:
+        p_bits = rng.randrange(low, 64 * h + 1)
+        q_bits = bits - p_bits + rng.choice((0, 1))
+        if not 64 * (h - 1) < q_bits <= 64 * h:
+            continue
+        p, q = random_prime(rng, p_bits), random_prime(rng, q_bits)
+        if p == q or (p * q).bit_length() != bits:
+            continue
+        if math.gcd(e, (p - 1) * (q - 1)) != 1:
+            continue
+        return rsa_key(p, q, e)
+
+
+def library_rsa_key(e=65537, key_size=1024):
+    numbers = rsa.generate_private_key(public_exponent=e, key_size=key_size).private_numbers()
+    return {"n": numbers.public_numbers.n, "e": e, "d": numbers.d, "p": numbers.p,
+            "q": numbers.q, "dp": numbers.dmp1, "dq": numbers.dmq1, "qinv": numbers.iqmp}
+
+
+def nonzero_words(rng, count):
+    return [rng.getrandbits(64) | 1 << rng.randrange(64) for _ in range(count)]
+
+
+# Product counts of RSA_CRT_PRIV, as given in the sequencer note.
+def rsa_products(s, key_ebits, blind, verify, upto_inverse=False):
+    h = (s + 1) // 2
+    steps = 64 * (h + 1) if blind else 64 * h
+    digits0 = 3 + (key_ebits - 1) + 1
+    products0 = r2_squarings(s) + 2 * (r2_squarings(h) + 4) + 2 * steps + 1
+    products1 = 2 * steps
+    if blind:
+        products0 += digits0 + 2
+        products1 += key_ebits
+    if upto_inverse:
+        return products0 + 1, products1
+    products0 += 3
+    if blind:
+        products0 += 2
+    if verify:
+        products0 += digits0
+        products1 += key_ebits
+    return products0, products1
+
+
+def add_rsa(w, name, bits, key, m, flags, trng=None, result=None, status=ST_OK, products=True,
+            **kwargs):
+    s = words_of(bits)
+    blind = bool(flags & FLAG_BLIND)
+    if trng is None:
+        trng = nonzero_words(w.rng, s + 1) if blind else []
+    if result is None:
+        result = pow(m, key["d"], key["n"])
+    products0 = products1 = UNCHECKED
+    if products and status in (ST_OK, ST_VERIFY_FAULT):
+        products0, products1 = rsa_products(s, key["e"].bit_length(), blind,
+                                            bool(flags & FLAG_VERIFY))
+    if status == ST_NOT_INVERTIBLE:
+        products0, products1 = rsa_products(s, key["e"].bit_length(), True, False, True)
+    if status == ST_OPERAND_RANGE:
+        products0 = products1 = 0
+    w.add(name, OP_RSA_CRT_PRIV, bits, key["n"], m, flags=flags, slot=kwargs.pop("slot", 3),
+          key=key, trng=trng, status=status, result=result, products0=products0,
+          products1=products1, **kwargs)
+
+
+# Product counts of MODEXP_SEC
+def sec_products(s, steps, blind):
+    return r2_squarings(s) + 3 + steps + 1 + (1 if blind else 0), steps
+
+
+def add_sec_memory(w, name, bits, n, base, e, ebits, **kwargs):
+    s = words_of(bits)
+    # exponent bits above ebits are junk and must be ignored
+    junk = w.rng.getrandbits(64 * words_of(ebits)) >> ebits << ebits
+    used = e & ((1 << ebits) - 1)
+    products0, products1 = sec_products(s, ebits, False)
+    w.add(name, OP_MODEXP_SEC, bits, n, base, e | junk, ebits, result=pow(base, used, n),
+          products0=products0, products1=products1, **kwargs)
+
+
+def add_sec_slot(w, name, bits, n, base, x, blind, trng=None, **kwargs):
+    s = words_of(bits)
+    flags = FLAG_SLOT_EXP | (FLAG_BLIND if blind else 0)
+    if trng is None:
+        trng = nonzero_words(w.rng, 1) if blind else []
+    steps = 64 * (s + 1) if blind else 64 * s
+    products0, products1 = sec_products(s, steps, blind)
+    if kwargs.get("status", ST_OK) == ST_OPERAND_RANGE:
+        products0 = products1 = 0
+    if "status" in kwargs and kwargs["status"] not in (ST_OK, ST_OPERAND_RANGE):
+        products0 = products1 = UNCHECKED
+    w.add(name, OP_MODEXP_SEC, bits, n, base, x, 0, flags=flags, slot=kwargs.pop("slot", 5),
+          trng=trng, result=kwargs.pop("result", pow(base, x, n)), products0=products0,
+          products1=products1, **kwargs)
+
+
+def modexp_sec_cases(w, rng):
+    for s, bits in ((1, 61), (2, 128), (3, 190)):
+        n = odd_modulus(rng, bits)
+        base = rng.randrange(n)
+        group = f"sec_mem_s{s}"
+        for index in range(4):
+            add_sec_memory(w, f"sec_mem_s{s}_random{index}", bits, n, rng.randrange(n),
+                           rng.getrandbits(100), 100, group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_e0", bits, n, base, 0, 100, group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_base0_e0", bits, n, 0, 0, 100, group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_base0", bits, n, 0, rng.getrandbits(100), 100,
+                       group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_base1", bits, n, 1, rng.getrandbits(100), 100,
+                       group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_top", bits, n, n - 1, rng.getrandbits(100), 100,
+                       group=group)
+        add_sec_memory(w, f"sec_mem_s{s}_e1", bits, n, base, 1, 1)
+        add_sec_memory(w, f"sec_mem_s{s}_e65", bits, n, base, rng.getrandbits(65) | 1 << 64, 65)
+        w.add(f"sec_mem_s{s}_range", OP_MODEXP_SEC, bits, n, n, 3, 2,
+              status=ST_OPERAND_RANGE, products0=0, products1=0)
+        w.add(f"sec_mem_s{s}_even", OP_MODEXP_SEC, bits, n ^ 1, 5, 3, 2,
+              status=ST_EVEN_MODULUS, products0=0, products1=0)
+        w.add(f"sec_mem_s{s}_short", OP_MODEXP_SEC, bits, odd_modulus(rng, bits - 3), 5, 3, 2,
+              status=ST_MODULUS_LENGTH, products0=0, products1=0)
+
+        # EXP slot, plain and blinded with a prime modulus
+        prime = random_prime(rng, bits)
+        for blind in (False, True):
+            tag = "blind" if blind else "plain"
+            group = f"sec_slot_{tag}_s{s}"
+            for index in range(3):
+                add_sec_slot(w, f"sec_{tag}_s{s}_random{index}", bits, prime,
+                             rng.randrange(prime), rng.getrandbits(64 * s), blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_e0", bits, prime, base % prime, 0, blind,
+                         group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_e1", bits, prime, base % prime, 1, blind,
+                         group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_base0_e0", bits, prime, 0, 0, blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_base0_e1", bits, prime, 0, 1, blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_base1_e0", bits, prime, 1, 0, blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_base1_e1", bits, prime, 1, 1, blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_top", bits, prime, prime - 1,
+                         rng.getrandbits(64 * s), blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_ones", bits, prime, rng.randrange(prime),
+                         (1 << (64 * s)) - 1, blind, group=group)
+            add_sec_slot(w, f"sec_{tag}_s{s}_range", bits, prime, prime, 5, blind,
+                         status=ST_OPERAND_RANGE)
+        # r = 2^64 - 1 gives the largest top word and a carry out of the add
+        add_sec_slot(w, f"sec_blind_s{s}_r_max", bits, prime, base % prime,
+                     (1 << (64 * s)) - 1, True, trng=[(1 << 64) - 1])
+
+    # entropy: a wait that ends, one that reaches the timeout, and a source that stops
+    prime = random_prime(rng, 128)
+    base, x = rng.randrange(prime), rng.getrandbits(128)
+    add_sec_slot(w, "sec_trng_starved", 128, prime, base, x, True, trng_gap=700)
+    add_sec_slot(w, "sec_trng_below_timeout", 128, prime, base, x, True, trng_gap=299,
+                 timeout=300)
+    add_sec_slot(w, "sec_trng_at_timeout", 128, prime, base, x, True, trng_gap=300,
+                 timeout=300, status=ST_ENTROPY_TIMEOUT)
+    add_sec_slot(w, "sec_trng_stopped", 128, prime, base, x, True, trng_stop=0, timeout=50,
+                 status=ST_ENTROPY_TIMEOUT)
+    add_sec_slot(w, "sec_after_timeout", 128, prime, base, x, True)
+
+
+def rsa_cases(w, rng):
+    flag_sets = ((0, "plain"), (FLAG_BLIND, "blind"), (FLAG_VERIFY, "verify"),
+                 (FLAG_BLIND | FLAG_VERIFY, "blind_verify"))
+    for bits in (128, 190, 256):
+        s = words_of(bits)
+        for e in (65537, 3):
+            key = small_rsa_key(rng, bits, e)
+            n, p = key["n"], key["p"]
+            for flags, tag in flag_sets:
+                group = f"rsa_s{s}_e{e}_{tag}"
+                for index in range(3):
+                    add_rsa(w, f"rsa_s{s}_e{e}_{tag}_random{index}", bits, key,
+                            rng.randrange(n), flags, group=group)
+                add_rsa(w, f"rsa_s{s}_e{e}_{tag}_m0", bits, key, 0, flags, group=group)
+                add_rsa(w, f"rsa_s{s}_e{e}_{tag}_m1", bits, key, 1, flags, group=group)
+                add_rsa(w, f"rsa_s{s}_e{e}_{tag}_top", bits, key, n - 1, flags, group=group)
+                add_rsa(w, f"rsa_s{s}_e{e}_{tag}_multiple_p", bits, key,
+                        p * rng.randrange(1, key["q"]), flags, group=group)
+                add_rsa(w, f"rsa_s{s}_e{e}_{tag}_range", bits, key, n, flags,
+                        status=ST_OPERAND_RANGE)
+
+        # p and q swapped, so q > p, with the matching qinv and exponents
+        key = small_rsa_key(rng, bits)
+        swapped = rsa_key(key["q"], key["p"], key["e"])
+        for flags, tag in flag_sets:
+            add_rsa(w, f"rsa_s{s}_swapped_{tag}", bits, swapped, rng.randrange(key["n"]), flags)
+
+        # a wrong dp must be caught by the check, and WorkOut stays untouched
+        broken = dict(key, dp=key["dp"] ^ 2)
+        for flags, tag in ((FLAG_VERIFY, "verify"), (FLAG_BLIND | FLAG_VERIFY, "blind_verify")):
+            add_rsa(w, f"rsa_s{s}_wrong_dp_{tag}", bits, broken, rng.randrange(2, key["n"]),
+                    flags, status=ST_VERIFY_FAULT)
+
+        # r a multiple of p has no inverse mod n
+        spare = 64 * (s - 1) - key["p"].bit_length()
+        r = key["p"] * (rng.getrandbits(spare) | 1 if spare > 0 else 1)
+        trng = [(r >> (64 * i)) & ((1 << 64) - 1) for i in range(s - 1)]
+        trng += nonzero_words(rng, 2)
+        add_rsa(w, f"rsa_s{s}_r_shares_p", bits, key, rng.randrange(key["n"]),
+                FLAG_BLIND | FLAG_VERIFY, trng=trng, status=ST_NOT_INVERTIBLE)
+
+    # entropy
+    key = small_rsa_key(rng, 128)
+    m = rng.randrange(key["n"])
+    add_rsa(w, "rsa_trng_starved", 128, key, m, FLAG_BLIND, trng_gap=400, products=False)
+    add_rsa(w, "rsa_trng_stop_r", 128, key, m, FLAG_BLIND, trng_stop=0, timeout=100,
+            status=ST_ENTROPY_TIMEOUT)
+    add_rsa(w, "rsa_trng_stop_rp", 128, key, m, FLAG_BLIND, trng_stop=1, timeout=100,
+            status=ST_ENTROPY_TIMEOUT)
+    add_rsa(w, "rsa_trng_stop_rq", 128, key, m, FLAG_BLIND, trng_stop=2, timeout=1000,
+            status=ST_ENTROPY_TIMEOUT)
+    add_rsa(w, "rsa_after_timeout", 128, key, m, FLAG_BLIND | FLAG_VERIFY)
+
+
+# Keys of the cryptography package, which draws them from the system's own
+# random source, so a new run of the generator writes other keys.
+def rsa_large_cases(w, rng):
+    key = library_rsa_key(key_size=2048)
+    add_rsa(w, "rsa2048_blind_verify", 2048, key, rng.randrange(key["n"]),
+            FLAG_BLIND | FLAG_VERIFY)
+    for index in range(3):
+        key = library_rsa_key()
+        for flags, tag in ((0, "plain"), (FLAG_BLIND | FLAG_VERIFY, "blind_verify")):
+            add_rsa(w, f"rsa1024_key{index}_{tag}", 1024, key, rng.randrange(key["n"]), flags,
+                    group=f"rsa1024_{tag}")
+    key = library_rsa_key(3)
+    add_rsa(w, "rsa1024_e3_blind_verify", 1024, key, rng.randrange(key["n"]),
+            FLAG_BLIND | FLAG_VERIFY)
+
+
+# Aborts and resets of secret jobs, each followed by a clean job
+def secret_abort_cases(w, rng):
+    key = small_rsa_key(rng, 128)
+    m = rng.randrange(key["n"])
+    for at in (2, 40, 300, 1500, 3000, 4500, 5800, 6160, 6200):
+        w.add(f"abort_rsa_{at}", OP_RSA_CRT_PRIV, 128, key["n"], m,
+              flags=FLAG_BLIND | FLAG_VERIFY, slot=2, key=key, trng=nonzero_words(rng, 3),
+              status=ST_ABORTED, abort_at=at)
+        add_rsa(w, f"after_abort_rsa_{at}", 128, key, m, FLAG_BLIND | FLAG_VERIFY, slot=2)
+    w.add("reset_rsa", OP_RSA_CRT_PRIV, 128, key["n"], m, flags=FLAG_BLIND, slot=2, key=key,
+          trng=nonzero_words(rng, 3), reset_at=3000)
+    add_rsa(w, "after_reset_rsa", 128, key, m, FLAG_BLIND, slot=2)
+    prime = random_prime(rng, 128)
+    base, x = rng.randrange(prime), rng.getrandbits(128)
+    for at in (5, 200, 3000, 4200):
+        w.add(f"abort_sec_{at}", OP_MODEXP_SEC, 128, prime, base, x,
+              flags=FLAG_SLOT_EXP | FLAG_BLIND, slot=1, trng=nonzero_words(rng, 1),
+              status=ST_ABORTED, abort_at=at)
+        add_sec_slot(w, f"after_abort_sec_{at}", 128, prime, base, x, True, slot=1)
+    w.add("reset_sec", OP_MODEXP_SEC, 128, prime, base, x, flags=FLAG_SLOT_EXP | FLAG_BLIND,
+          slot=1, trng=nonzero_words(rng, 1), reset_at=2500)
+    add_sec_slot(w, "after_reset_sec", 128, prime, base, x, True, slot=1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=str(pathlib.Path(__file__).parent / "cases"))
@@ -285,7 +595,11 @@ def main():
                               ("modexp_pub", modexp_cases, 13),
                               ("unsupported", unsupported_cases, 14),
                               ("random", random_cases, 16),
-                              ("abort", abort_cases, 15)):
+                              ("abort", abort_cases, 15),
+                              ("modexp_sec", modexp_sec_cases, 17),
+                              ("rsa", rsa_cases, 18),
+                              ("rsa_large", rsa_large_cases, 19),
+                              ("secret_abort", secret_abort_cases, 20)):
         rng = random.Random(seed)
         writer = Writer(rng)
         build(writer, rng)

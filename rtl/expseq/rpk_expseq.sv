@@ -13,11 +13,9 @@ module rpk_expseq
     rpk_addinv_if.seq addinv,
     rpk_buf_if.requester addinv_buf,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // entropy is not used by the routines of this build
     input  logic             trng_valid,
     output logic             trng_ready,
     input  logic [WordW-1:0] trng_data
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [2:0] {
@@ -31,6 +29,7 @@ module rpk_expseq
 
   localparam int unsigned OutstandingW = 3;
   localparam int unsigned RepeatW = 4;
+  localparam int unsigned NumFields = 8;
 
   // A unit may show its new idle or busy state a cycle or two after an
   // abort or clear pulse, so both are sampled only after this many cycles.
@@ -40,14 +39,35 @@ module rpk_expseq
   seq_state_e                    state_q;
   logic       [         PcW-1:0] pc_q;
   logic       [        LenW-1:0] words_q;
+  logic       [        LenW-1:0] half_q;  // h = ceil(s/2)
   logic       [       BitsW-1:0] ebits_q;
   logic       [        LenW-1:0] ewords_q;
+  logic       [   KeyEbitsW-1:0] key_ebits_q;
+  logic                          blind_q;
+  logic                          verify_q;
+  logic                          slot_exp_q;
+  logic                          secret_q;  // the routine ends with the unit clear
   logic       [     BitIdxW-1:0] top_shift_q;
-  logic       [     RepeatW-1:0] squarings_q;  // 6 + j for s = m * 2^j
+  logic       [     RepeatW-1:0] squarings_s_q;  // 6 + j for s = m * 2^j
+  logic       [     RepeatW-1:0] squarings_h_q;
   logic       [     RepeatW-1:0] repeat_q;
   logic                          launched_q;
   logic                          check_q;
   logic       [             1:0] settle_q;
+  logic                          exp_zero_q;  // the blinded exponent was zero
+  logic       [      SpadAw-1:0] field_base_q     [NumFields];
+
+  // EXIT
+  status_e                       exit_status_q;
+  logic                          exit_done_q;  // low for the clear after reset
+
+  // ENTROPY WAIT
+  logic                          timeout_on_q;
+  logic       [      CountW-1:0] timeout_last_q;  // trng_timeout - 1
+  logic       [      CountW-1:0] trng_wait_q;
+  logic                          timeout_hit_q;
+  logic                          mover_trng_ready;
+  logic                          entropy_timeout;
 
   // UNIT REQUESTS
   pair_step_t                    step_q;
@@ -71,10 +91,14 @@ module rpk_expseq
   // ROUTINE TABLE
   instr_t                        instr;
   logic       [         PcW-1:0] entry;
+  logic       [        LenW-1:0] size_words;
+  logic       [       BitsW-1:0] exp_bits;
+  logic       [        LenW-1:0] exp_words;
+  logic       [      SpadAw-1:0] src_addr;
+  logic       [      HalfAw-1:0] dst_addr;
 
   // MOVER
   logic                          mover_start;
-  logic       [        LenW-1:0] mover_count;
   logic                          mover_flush;
   logic                          mover_busy;
   logic                          mover_spad_req;
@@ -85,6 +109,7 @@ module rpk_expseq
   logic                          word_fire;
   logic       [        LenW-1:0] word_index;
   logic       [       WordW-1:0] word_data;
+  logic                          wipe;
 
   // OPERAND CHECKS
   logic                          modulus_even;
@@ -103,14 +128,26 @@ module rpk_expseq
   logic                          msd_take;
   logic                          negative_seen;
 
+  // LADDER
+  logic                          ladder_start;
+  logic                          ladder_busy;
+  logic                          ladder_read_req;
+  logic       [      SpadAw-1:0] ladder_read_addr;
+  logic                          ladder_read_gnt;
+  logic                          ladder_step_valid;
+  logic                          ladder_bit;
+  logic                          ladder_take;
+
   // ENGINE DECISIONS
   logic                          running;
+  logic                          stop;
   logic                          quiet;
   logic                          advance;
   logic                          jump;
   logic                          condition;
   logic                          step_load;
   pair_step_t                    step_next;
+  bsrc_e                         ladder_bsrc;
   logic                          step_fire;
   logic                          ai_load;
   logic                          ai_fire;
@@ -137,58 +174,142 @@ module rpk_expseq
     return count;
   endfunction
 
+  // SIZES
+  always_comb begin
+    unique case (instr.size)
+      SZ_H:      size_words = half_q;
+      SZ_H1:     size_words = half_q + 1'b1;
+      SZ_S1:     size_words = words_q + 1'b1;
+      SZ_SM1:    size_words = words_q - 1'b1;
+      SZ_ONE:    size_words = LenW'(1);
+      SZ_EWORDS: size_words = ewords_q;
+      default:   size_words = words_q;
+    endcase
+  end
+
+  always_comb begin
+    unique case (instr.exp_len)
+      EL_KEY: begin
+        exp_bits  = BitsW'(key_ebits_q);
+        exp_words = LenW'(1);
+      end
+      EL_S: begin
+        exp_bits  = {words_q, 6'd0};
+        exp_words = words_q;
+      end
+      EL_S1: begin
+        exp_bits  = {words_q + 1'b1, 6'd0};
+        exp_words = words_q + 1'b1;
+      end
+      EL_H: begin
+        exp_bits  = {half_q, 6'd0};
+        exp_words = half_q;
+      end
+      EL_H1: begin
+        exp_bits  = {half_q + 1'b1, 6'd0};
+        exp_words = half_q + 1'b1;
+      end
+      default: begin
+        exp_bits  = ebits_q;
+        exp_words = ewords_q;
+      end
+    endcase
+  end
+
+  // ENDPOINT ADDRESSES
+  // Scratchpad and vault endpoints resolve to a full word address, buffer
+  // endpoints to their first word index.
+  function automatic logic [SpadAw-1:0] resolve(endpoint_t ep);
+    logic [SpadAw-1:0] offset;
+    unique case (ep.offset)
+      OFF_H:   offset = SpadAw'(half_q);
+      OFF_S:   offset = SpadAw'(words_q);
+      default: offset = '0;
+    endcase
+    unique case (ep.kind)
+      EP_SPAD:  return {1'b0, ep.base + offset[HalfAw-1:0]};
+      EP_VAULT: return field_base_q[ep.sel] + offset;
+      default:  return offset;
+    endcase
+  endfunction
+
+  assign src_addr = resolve(instr.src);
+  assign dst_addr = HalfAw'(resolve(instr.dst));
+
   // BRANCH CONDITION
   always_comb begin
     unique case (instr.cond)
-      C_ALWAYS: condition = 1'b1;
-      C_EVEN:   condition = modulus_even;
-      C_LENGTH: condition = modulus_length_bad;
-      C_FLAG:   condition = ai_flag_q;
-      C_NO_NEG: condition = !negative_seen;
-      default:  condition = 1'b0;
+      C_ALWAYS:    condition = 1'b1;
+      C_EVEN:      condition = modulus_even;
+      C_LENGTH:    condition = modulus_length_bad;
+      C_FLAG:      condition = ai_flag_q;
+      C_NO_NEG:    condition = !negative_seen;
+      C_NO_FLAG:   condition = !ai_flag_q;
+      C_SLOT:      condition = slot_exp_q;
+      C_NO_BLIND:  condition = !blind_q;
+      C_NO_VERIFY: condition = !verify_q;
+      default:     condition = 1'b0;
     endcase
   end
 
   // STEP CONTENTS
+  // A ladder bit only picks the B source of both instances, so every step
+  // reads and writes the same regions whatever the bit.
+  assign ladder_bsrc = ladder_bit ? BSRC_Q : BSRC_P;
+
   always_comb begin
     step_next = '0;
-    step_next.len_a = words_q;
-    if (instr.op == I_MSD) begin
-      step_next.p_region = RegS;
-      step_next.q_region = msd_negative ? RegD : RegC;
-      step_next.mont0 = '{en: msd_square, plain: 1'b0, bsrc: BSRC_P, dst: {1'b0, RegS}};
-      step_next.mont1 = '{
-          en: msd_multiply,
-          plain: 1'b0,
-          bsrc: BSRC_P,
-          dst: {1'b0, msd_negative ? RegD : RegC}
-      };
-    end else begin
-      step_next.p_region = instr.p_region;
-      step_next.q_region = instr.q_region;
-      step_next.mont0 = instr.mont0;
-      step_next.mont1 = instr.mont1;
-    end
+    step_next.len_a = size_words;
+    unique case (instr.op)
+      I_MSD: begin
+        step_next.p_region = RegS;
+        step_next.q_region = msd_negative ? RegD : RegC;
+        step_next.mont0 = '{en: msd_square, plain: 1'b0, bsrc: BSRC_P, dst: {1'b0, RegS}};
+        step_next.mont1 = '{
+            en: msd_multiply,
+            plain: 1'b0,
+            bsrc: BSRC_P,
+            dst: {1'b0, msd_negative ? RegD : RegC}
+        };
+      end
+      I_LADDER: begin
+        step_next.p_region = instr.p_region;
+        step_next.q_region = instr.q_region;
+        step_next.mont0 = '{en: 1'b1, plain: 1'b0, bsrc: ladder_bsrc, dst: {1'b0, instr.p_region}};
+        step_next.mont1 = '{en: 1'b1, plain: 1'b0, bsrc: ladder_bsrc, dst: {1'b0, instr.q_region}};
+      end
+      default: begin
+        step_next.p_region = (instr.zero_select && exp_zero_q) ? instr.q_region : instr.p_region;
+        step_next.q_region = instr.q_region;
+        step_next.mont0 = instr.mont0;
+        step_next.mont1 = instr.mont1;
+        if (instr.mont0.plain) step_next.len_b = instr.b_one ? LenW'(1) : size_words;
+      end
+    endcase
   end
 
   // ENGINE
-  assign running = (state_q == SEQ_RUN) && !job.abort;
-  assign quiet = !mover_busy && !msd_busy && !step_valid_q && !ai_valid_q && pair.idle &&
-      !addinv.busy && (outstanding0_q == '0) && (outstanding1_q == '0);
+  assign stop = job.abort || entropy_timeout;
+  assign running = (state_q == SEQ_RUN) && !stop;
+  assign quiet = !mover_busy && !msd_busy && !ladder_busy && !step_valid_q && !ai_valid_q &&
+      pair.idle && !addinv.busy && (outstanding0_q == '0) && (outstanding1_q == '0);
   assign drained = (state_q == SEQ_DRAIN) && (settle_q == '0) && !mover_busy && !msd_busy &&
-      pair.idle && !addinv.busy;
+      !ladder_busy && pair.idle && !pair.clearing && !addinv.busy;
   assign step_fire = step_valid_q && pair.step_ready;
   assign ai_fire = ai_valid_q && addinv.cmd_ready;
+  assign wipe = drained;
 
   always_comb begin
-    advance     = 1'b0;
-    jump        = 1'b0;
-    mover_start = 1'b0;
-    msd_start   = 1'b0;
-    msd_take    = 1'b0;
-    step_load   = 1'b0;
-    ai_load     = 1'b0;
-    finish      = 1'b0;
+    advance      = 1'b0;
+    jump         = 1'b0;
+    mover_start  = 1'b0;
+    msd_start    = 1'b0;
+    msd_take     = 1'b0;
+    ladder_start = 1'b0;
+    ladder_take  = 1'b0;
+    step_load    = 1'b0;
+    ai_load      = 1'b0;
+    finish       = 1'b0;
 
     if (running) begin
       unique case (instr.op)
@@ -198,13 +319,20 @@ module rpk_expseq
         end
         I_STEP: begin
           step_load = !step_valid_q;
-          advance   = step_fire && (!instr.repeat_r2 || (repeat_q + 1'b1 == squarings_q));
+          advance   = step_fire && (!instr.repeat_r2 || (repeat_q + 1'b1 == (
+              (instr.size == SZ_H) ? squarings_h_q : squarings_s_q)));
         end
         I_MSD: begin
           msd_start = !launched_q;
           msd_take  = launched_q && !step_valid_q && msd_step_valid;
           step_load = msd_take;
           advance   = launched_q && !step_valid_q && !msd_busy;
+        end
+        I_LADDER: begin
+          ladder_start = !launched_q;
+          ladder_take  = launched_q && !step_valid_q && ladder_step_valid;
+          step_load    = ladder_take;
+          advance      = launched_q && !step_valid_q && !ladder_busy;
         end
         I_AI: begin
           ai_load = !ai_valid_q;
@@ -227,19 +355,32 @@ module rpk_expseq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q     <= SEQ_IDLE;
-      pc_q        <= '0;
-      words_q     <= '0;
-      ebits_q     <= '0;
-      ewords_q    <= '0;
-      top_shift_q <= '0;
-      squarings_q <= '0;
-      repeat_q    <= '0;
-      launched_q  <= 1'b0;
-      check_q     <= 1'b0;
-      settle_q    <= '0;
-      done_q      <= 1'b0;
-      status_q    <= ST_OK;
+      // Reset runs the unit clear once before the first job.
+      state_q       <= SEQ_DRAIN;
+      pc_q          <= '0;
+      words_q       <= '0;
+      half_q        <= '0;
+      ebits_q       <= '0;
+      ewords_q      <= '0;
+      key_ebits_q   <= '0;
+      blind_q       <= 1'b0;
+      verify_q      <= 1'b0;
+      slot_exp_q    <= 1'b0;
+      secret_q      <= 1'b0;
+      top_shift_q   <= '0;
+      squarings_s_q <= '0;
+      squarings_h_q <= '0;
+      repeat_q      <= '0;
+      launched_q    <= 1'b0;
+      check_q       <= 1'b0;
+      settle_q      <= SettleCycles;
+      exp_zero_q    <= 1'b0;
+      timeout_on_q  <= 1'b0;
+      timeout_last_q <= '0;
+      exit_status_q <= ST_OK;
+      exit_done_q   <= 1'b0;
+      done_q        <= 1'b0;
+      status_q      <= ST_OK;
     end else begin
       done_q <= 1'b0;
       if (settle_q != '0) settle_q <= settle_q - 1'b1;
@@ -247,23 +388,39 @@ module rpk_expseq
       unique case (state_q)
         SEQ_IDLE: begin
           if (job.start) begin
-            state_q     <= SEQ_RUN;
-            pc_q        <= entry;
-            words_q     <= job.params.words;
-            ebits_q     <= job.params.ebits;
-            ewords_q    <= job.params.ewords;
-            top_shift_q <= job.params.bits[BitIdxW-1:0] - 1'b1;
-            squarings_q <= squarings_of(job.params.words);
-            repeat_q    <= '0;
-            launched_q  <= 1'b0;
-            check_q     <= 1'b0;
+            state_q       <= SEQ_RUN;
+            pc_q          <= entry;
+            words_q       <= job.params.words;
+            half_q        <= half_words(job.params.words);
+            ebits_q       <= job.params.ebits;
+            ewords_q      <= job.params.ewords;
+            key_ebits_q   <= job.params.key_ebits;
+            blind_q       <= job.params.flags[FlagBlind];
+            verify_q      <= job.params.flags[FlagVerify];
+            slot_exp_q    <= job.params.flags[FlagSlotExp];
+            secret_q      <= (job.params.opcode == OP_MODEXP_SEC) ||
+                (job.params.opcode == OP_RSA_CRT_PRIV);
+            top_shift_q   <= job.params.bits[BitIdxW-1:0] - 1'b1;
+            squarings_s_q <= squarings_of(job.params.words);
+            squarings_h_q <= squarings_of(half_words(job.params.words));
+            repeat_q      <= '0;
+            launched_q    <= 1'b0;
+            check_q       <= 1'b0;
+            exp_zero_q    <= 1'b0;
+            timeout_on_q  <= (job.trng_timeout != '0);
+            timeout_last_q <= job.trng_timeout - 1'b1;
+            exit_done_q   <= 1'b1;
           end
         end
 
         SEQ_RUN: begin
-          if (job.abort) begin
-            state_q  <= SEQ_ABORT;
-            settle_q <= SettleCycles;
+          if (stop) begin
+            state_q       <= SEQ_ABORT;
+            settle_q      <= SettleCycles;
+            exit_status_q <= job.abort ? ST_ABORTED : ST_ENTROPY_TIMEOUT;
+          end else if (finish && secret_q) begin
+            state_q       <= SEQ_DRAIN;
+            exit_status_q <= instr.status;
           end else if (finish) begin
             state_q  <= SEQ_IDLE;
             done_q   <= 1'b1;
@@ -273,10 +430,11 @@ module rpk_expseq
               launched_q <= 1'b1;
               check_q    <= instr.check;
             end
-            if (msd_start) launched_q <= 1'b1;
+            if (msd_start || ladder_start) launched_q <= 1'b1;
             if (step_fire && instr.repeat_r2) begin
               repeat_q <= advance ? '0 : repeat_q + 1'b1;
             end
+            if (advance && instr.op == I_AI_WAIT && instr.keep_zero) exp_zero_q <= ai_flag_q;
             if (advance) begin
               pc_q       <= pc_q + 1'b1;
               launched_q <= 1'b0;
@@ -286,9 +444,12 @@ module rpk_expseq
           end
         end
 
-        // Units and mover drain before the clear.
+        // Units and mover drain before the clear, which then runs to its end
+        // whatever arrives. A late abort only changes the status.
         SEQ_ABORT, SEQ_DRAIN: begin
           state_q <= drained ? SEQ_CLEAR : SEQ_DRAIN;
+          if (drained) exp_zero_q <= 1'b0;
+          if (job.abort && exit_done_q) exit_status_q <= ST_ABORTED;
         end
 
         SEQ_CLEAR: begin
@@ -296,18 +457,54 @@ module rpk_expseq
             state_q  <= SEQ_CLEAR_WAIT;
             settle_q <= SettleCycles;
           end
+          if (job.abort && exit_done_q) exit_status_q <= ST_ABORTED;
         end
 
         SEQ_CLEAR_WAIT: begin
-          if (settle_q == '0 && ai_done_q && pair.idle) begin
+          if (settle_q == '0 && ai_done_q && pair.idle && !pair.clearing) begin
             state_q  <= SEQ_IDLE;
-            done_q   <= 1'b1;
-            status_q <= ST_ABORTED;
+            done_q   <= exit_done_q;
+            status_q <= (job.abort && exit_done_q) ? ST_ABORTED : exit_status_q;
+          end else if (job.abort && exit_done_q) begin
+            exit_status_q <= ST_ABORTED;
           end
         end
 
         default: state_q <= SEQ_IDLE;
       endcase
+    end
+  end
+
+  // KEY FIELD ADDRESSES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NumFields; f++) field_base_q[f] <= VaultBase;
+    end else if (state_q == SEQ_IDLE && job.start) begin
+      for (int f = 0; f < NumFields; f++) begin
+        field_base_q[f] <= VaultBase + {1'b0, job.params.slot, SlotAw'(0)} + SpadAw'(
+            key_field_offset(
+            (job.params.opcode == OP_RSA_CRT_PRIV) ? KEY_RSA : KEY_EXP,
+            key_field_e'(f),
+            job.params.words
+        ));
+      end
+    end
+  end
+
+  // ENTROPY WAIT
+  // The hit is registered to keep trng_valid off the engine's decision
+  // paths, so the job stops in the cycle after the wait reaches the limit.
+  assign entropy_timeout = (state_q == SEQ_RUN) && timeout_hit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trng_wait_q   <= '0;
+      timeout_hit_q <= 1'b0;
+    end else begin
+      timeout_hit_q <= mover_trng_ready && !trng_valid && timeout_on_q &&
+          (trng_wait_q == timeout_last_q);
+      if (mover_trng_ready && !trng_valid) trng_wait_q <= trng_wait_q + 1'b1;
+      else trng_wait_q <= '0;
     end
   end
 
@@ -321,13 +518,15 @@ module rpk_expseq
       outstanding0_q <= '0;
       outstanding1_q <= '0;
     end else begin
-      pair_abort_q <= (state_q == SEQ_RUN) && job.abort;
+      pair_abort_q <= (state_q == SEQ_RUN) && stop;
       pair_clear_q <= drained;
 
       // A pending step stays valid through the pair abort pulse, because the
-      // pair sees only its own abort.
+      // pair sees only its own abort. The step register holds the last
+      // ladder bit, so it is zeroed with the clear.
       if (state_q != SEQ_RUN) begin
         step_valid_q <= 1'b0;
+        if (wipe) step_q <= '0;
       end else if (step_load) begin
         step_q       <= step_next;
         step_valid_q <= 1'b1;
@@ -337,7 +536,7 @@ module rpk_expseq
 
       // A product that ends as the abort reaches the pair still pulses
       // product_done, so the counts are held at zero outside a running routine.
-      if (state_q != SEQ_RUN || job.abort) begin
+      if (state_q != SEQ_RUN || stop) begin
         outstanding0_q <= '0;
         outstanding1_q <= '0;
       end else begin
@@ -358,7 +557,7 @@ module rpk_expseq
       ai_flag_q  <= 1'b0;
       ai_abort_q <= 1'b0;
     end else begin
-      ai_abort_q <= (state_q == SEQ_RUN) && job.abort;
+      ai_abort_q <= (state_q == SEQ_RUN) && stop;
 
       // Withdrawn with the add/inv abort pulse, like a pending step.
       if (state_q == SEQ_ABORT) begin
@@ -367,10 +566,11 @@ module rpk_expseq
         ai_cmd_q   <= '{op: AI_CLEAR, words: words_q, dst: 3'd0, a: 3'd0, b: 3'd0};
         ai_valid_q <= 1'b1;
         ai_done_q  <= 1'b0;
+        ai_flag_q  <= 1'b0;
       end else if (ai_load) begin
         ai_cmd_q <= '{
             op: instr.ai_op,
-            words: words_q,
+            words: size_words,
             dst: instr.ai_dst,
             a: instr.ai_a,
             b: instr.ai_b
@@ -383,7 +583,7 @@ module rpk_expseq
 
       if (addinv.done) begin
         ai_done_q <= 1'b1;
-        ai_flag_q <= addinv.flag;
+        ai_flag_q <= addinv.flag && (ai_cmd_q.op != AI_CLEAR);
       end
     end
   end
@@ -403,24 +603,23 @@ module rpk_expseq
   end
 
   // MOVER
-  always_comb begin
-    unique case (instr.count)
-      CNT_EWORDS: mover_count = ewords_q;
-      CNT_ONE:    mover_count = LenW'(1);
-      default:    mover_count = words_q;
-    endcase
-  end
-
   assign mover_flush = (state_q == SEQ_ABORT);
 
   rpk_expseq_mover u_mover (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (mover_start),
-      .src         (instr.src),
-      .dst         (instr.dst),
-      .count       (mover_count),
+      .src_kind    (instr.src.kind),
+      .src_sel     (instr.src.sel),
+      .dst_kind    (instr.dst.kind),
+      .dst_sel     (instr.dst.sel),
+      .src_addr    (src_addr),
+      .dst_addr    (dst_addr),
+      .count       (size_words),
+      .clear_lsb   (instr.clear_lsb),
+      .carry       (instr.carry_in && ai_flag_q),
       .flush       (mover_flush),
+      .wipe        (wipe),
       .busy        (mover_busy),
       .spad_req    (mover_spad_req),
       .spad_we     (mover_spad_we),
@@ -434,6 +633,9 @@ module rpk_expseq
       .stream_valid(pair.stream_valid),
       .stream_ready(pair.stream_ready),
       .stream_data (pair.stream_data),
+      .trng_valid  (trng_valid),
+      .trng_ready  (mover_trng_ready),
+      .trng_data   (trng_data),
       .word_fire   (word_fire),
       .word_index  (word_index),
       .word_data   (word_data)
@@ -460,9 +662,12 @@ module rpk_expseq
       .rst_n        (rst_n),
       .start        (msd_start),
       .binary       (instr.binary),
+      .constant     (instr.constant),
       .stop         (mover_flush),
-      .ebits        (ebits_q),
-      .ewords       (ewords_q),
+      .wipe         (wipe),
+      .base         (src_addr),
+      .ebits        (exp_bits),
+      .ewords       (exp_words),
       .busy         (msd_busy),
       .read_req     (msd_read_req),
       .read_addr    (msd_read_addr),
@@ -477,16 +682,39 @@ module rpk_expseq
       .negative_seen(negative_seen)
   );
 
+  // LADDER
+  rpk_expseq_ladder u_ladder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (ladder_start),
+      .stop       (mover_flush),
+      .wipe       (wipe),
+      .base       (src_addr),
+      .nbits      (exp_bits),
+      .nwords     (exp_words),
+      .busy       (ladder_busy),
+      .read_req   (ladder_read_req),
+      .read_addr  (ladder_read_addr),
+      .read_gnt   (ladder_read_gnt),
+      .read_rvalid(spad.rvalid),
+      .read_data  (spad.rdata),
+      .step_valid (ladder_step_valid),
+      .step_bit   (ladder_bit),
+      .step_take  (ladder_take)
+  );
+
   // SCRATCHPAD PORT
-  // The mover has priority. The recoder reads only inside an MSD
-  // instruction, when the mover is idle.
+  // The mover has priority. The exponent readers run only inside their own
+  // instructions, when the mover is idle, and never together.
   always_comb begin
-    spad.req       = mover_spad_req || msd_read_req;
-    spad.we        = mover_spad_req && mover_spad_we;
-    spad.addr      = mover_spad_req ? mover_spad_addr : msd_read_addr;
-    spad.wdata     = mover_spad_wdata;
-    mover_spad_gnt = mover_spad_req && spad.gnt;
-    msd_read_gnt   = !mover_spad_req && msd_read_req && spad.gnt;
+    spad.req        = mover_spad_req || msd_read_req || ladder_read_req;
+    spad.we         = mover_spad_req && mover_spad_we;
+    spad.addr       = mover_spad_req ? mover_spad_addr :
+        msd_read_req ? msd_read_addr : ladder_read_addr;
+    spad.wdata      = mover_spad_wdata;
+    mover_spad_gnt  = mover_spad_req && spad.gnt;
+    msd_read_gnt    = !mover_spad_req && msd_read_req && spad.gnt;
+    ladder_read_gnt = !mover_spad_req && !msd_read_req && ladder_read_req && spad.gnt;
   end
 
   // OUTPUTS
@@ -505,6 +733,6 @@ module rpk_expseq
   assign job.products0    = products0_q;
   assign job.products1    = products1_q;
 
-  assign trng_ready       = 1'b0;
+  assign trng_ready       = rst_n && mover_trng_ready;
 
 endmodule

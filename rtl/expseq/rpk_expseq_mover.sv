@@ -1,4 +1,4 @@
-// Word mover between the scratchpad, the unit buffers and the product stream.
+// Word mover between the scratchpad, the unit buffers and the word sources.
 module rpk_expseq_mover
   import rpk_pkg::*;
   import rpk_expseq_pkg::*;
@@ -7,14 +7,21 @@ module rpk_expseq_mover
     input logic rst_n,
 
     // transfer request
-    input  logic                 start,
-    input  endpoint_t            src,
-    input  endpoint_t            dst,
-    input  logic      [LenW-1:0] count,
-    input  logic                 flush,
-    output logic                 busy,
+    input  logic                   start,
+    input  ep_kind_e               src_kind,
+    input  logic      [       2:0] src_sel,
+    input  ep_kind_e               dst_kind,
+    input  logic      [       2:0] dst_sel,
+    input  logic      [SpadAw-1:0] src_addr,   // resolved first word of the source
+    input  logic      [HalfAw-1:0] dst_addr,
+    input  logic      [  LenW-1:0] count,
+    input  logic                   clear_lsb,
+    input  logic                   carry,      // added to the first word
+    input  logic                   flush,
+    input  logic                   wipe,       // zero the word registers
+    output logic                   busy,
 
-    // scratchpad port, shared with the recoder
+    // scratchpad port, shared with the exponent readers
     output logic              spad_req,
     output logic              spad_we,
     output logic [SpadAw-1:0] spad_addr,
@@ -31,6 +38,11 @@ module rpk_expseq_mover
     output logic             stream_ready,
     input  logic [WordW-1:0] stream_data,
 
+    // random words
+    input  logic             trng_valid,
+    output logic             trng_ready,
+    input  logic [WordW-1:0] trng_data,
+
     // written words, for the operand checks
     output logic             word_fire,
     output logic [ LenW-1:0] word_index,
@@ -43,11 +55,18 @@ module rpk_expseq_mover
 
   // TRANSFER STATE
   logic                        active_q;
-  endpoint_t                   src_q;
-  endpoint_t                   dst_q;
+  ep_kind_e                    src_kind_q;
+  ep_kind_e                    dst_kind_q;
+  logic      [            2:0] src_sel_q;
+  logic      [            2:0] dst_sel_q;
+  logic      [     SpadAw-1:0] src_addr_q;
+  logic      [     HalfAw-1:0] dst_addr_q;
   logic      [       LenW-1:0] count_q;
   logic      [       LenW-1:0] read_index_q;
   logic      [       LenW-1:0] write_index_q;
+  logic                        first_q;
+  logic                        clear_lsb_q;
+  logic                        carry_q;
 
   // READS IN FLIGHT
   // The pipe mirrors the fixed read latency, so each returning word is
@@ -64,60 +83,89 @@ module rpk_expseq_mover
   logic                        push;
   logic                        pop;
   logic      [      WordW-1:0] push_data;
+  logic      [      WordW-1:0] source_word;
 
   // PORT REQUESTS
+  logic                        port_source;
+  logic                        flow_source;
+  logic                        flow_ready;
+  logic                        flow_valid;
+  logic                        flow_take;
   logic                        read_want;
   logic                        write_want;
   logic                        read_gnt;
   logic                        write_gnt;
   logic                        src_rvalid;
   logic      [      WordW-1:0] src_rdata;
-  logic      [      WidxW-1:0] read_widx;
-  logic      [      WidxW-1:0] write_widx;
-  logic      [     HalfAw-1:0] read_half;
-  logic      [     HalfAw-1:0] write_half;
+  logic      [     SpadAw-1:0] read_addr;
+  logic      [     HalfAw-1:0] write_addr;
+  logic                        spad_write_allowed;
+  logic                        read_waiting_q;  // a read was offered and not granted
+  logic                        write_defer;
+  logic                        same_port;
 
   assign in_flight = FillW'($countones(pipe_q));
   assign busy = active_q || (pipe_q != '0);
 
   // READ SIDE
-  // A read is issued only while the FIFO has room for it and for every
+  // A port read is issued only while the FIFO has room for it and for every
   // word still in flight, so a destination that withholds gnt never loses
-  // data.
-  assign read_want = active_q && (src_q.kind != EP_STREAM) && (read_index_q != count_q) &&
+  // data. Stream, TRNG and zero words enter the FIFO directly.
+  assign port_source = (src_kind_q == EP_SPAD) || (src_kind_q == EP_VAULT) ||
+      (src_kind_q == EP_PAIR) || (src_kind_q == EP_AI);
+  assign flow_source = !port_source;
+  assign read_want = active_q && port_source && (read_index_q != count_q) &&
       ((fill_q + in_flight) < FillW'(Depth));
-  assign stream_ready = active_q && (src_q.kind == EP_STREAM) && (read_index_q != count_q) &&
+  assign flow_ready = active_q && flow_source && !flush && (read_index_q != count_q) &&
       (fill_q < FillW'(Depth));
+
+  always_comb begin
+    unique case (src_kind_q)
+      EP_STREAM: flow_valid = stream_valid;
+      EP_TRNG:   flow_valid = trng_valid;
+      default:   flow_valid = 1'b1;
+    endcase
+  end
+
+  assign flow_take = flow_ready && flow_valid;
+  assign stream_ready = flow_ready && (src_kind_q == EP_STREAM);
+  assign trng_ready = flow_ready && (src_kind_q == EP_TRNG);
 
   assign write_want = active_q && (fill_q != '0) && (write_index_q != count_q);
 
-  assign read_widx = read_index_q[WidxW-1:0];
-  assign write_widx = write_index_q[WidxW-1:0];
-  assign read_half = src_q.base + HalfAw'(read_index_q);
-  assign write_half = dst_q.base + HalfAw'(write_index_q);
+  assign read_addr = src_addr_q + SpadAw'(read_index_q);
+  assign write_addr = dst_addr_q + HalfAw'(write_index_q);
+
+  // Words read from the key vault never reach the scratchpad. Such a
+  // transfer runs to its end with every word dropped.
+  assign spad_write_allowed = (src_kind_q != EP_VAULT);
 
   // PORT DRIVERS
-  // A write wins when source and destination share a port.
+  // A write wins when source and destination share a port, except over a
+  // read already offered, which must stay on the port until it is granted.
+  assign same_port = (src_kind_q == dst_kind_q) || (src_kind_q == EP_VAULT && dst_kind_q == EP_SPAD);
+  assign write_defer = read_waiting_q && same_port;
+
   always_comb begin
     spad_req = 1'b0;
     spad_we = 1'b0;
-    spad_addr = {1'b0, read_half};
+    spad_addr = read_addr;
     spad_wdata = fifo_q[head_q];
     pair_buf.req = 1'b0;
     pair_buf.we = 1'b0;
-    pair_buf.sel = src_q.sel;
-    pair_buf.addr = read_widx;
+    pair_buf.sel = src_sel_q;
+    pair_buf.addr = read_addr[WidxW-1:0];
     pair_buf.wdata = fifo_q[head_q];
     addinv_buf.req = 1'b0;
     addinv_buf.we = 1'b0;
-    addinv_buf.sel = src_q.sel;
-    addinv_buf.addr = read_widx;
+    addinv_buf.sel = src_sel_q;
+    addinv_buf.addr = read_addr[WidxW-1:0];
     addinv_buf.wdata = fifo_q[head_q];
     write_gnt = 1'b0;
     read_gnt = 1'b0;
 
-    unique case (src_q.kind)
-      EP_SPAD: begin
+    unique case (src_kind_q)
+      EP_SPAD, EP_VAULT: begin
         spad_req = read_want;
         read_gnt = read_want && spad_gnt;
       end
@@ -132,40 +180,45 @@ module rpk_expseq_mover
       default: ;
     endcase
 
-    if (write_want) begin
-      unique case (dst_q.kind)
+    if (write_want && !write_defer) begin
+      unique case (dst_kind_q)
         EP_SPAD: begin
-          spad_req  = 1'b1;
-          spad_we   = 1'b1;
-          spad_addr = {1'b0, write_half};
-          write_gnt = spad_gnt;
-          if (src_q.kind == EP_SPAD) read_gnt = 1'b0;
+          if (spad_write_allowed) begin
+            spad_req  = 1'b1;
+            spad_we   = 1'b1;
+            spad_addr = {1'b0, write_addr};
+            write_gnt = spad_gnt;
+            if (src_kind_q == EP_SPAD) read_gnt = 1'b0;
+          end else begin
+            write_gnt = 1'b1;
+          end
         end
         EP_PAIR: begin
           pair_buf.req = 1'b1;
           pair_buf.we = 1'b1;
-          pair_buf.sel = dst_q.sel;
-          pair_buf.addr = write_widx;
+          pair_buf.sel = dst_sel_q;
+          pair_buf.addr = write_addr[WidxW-1:0];
           write_gnt = pair_buf.gnt;
-          if (src_q.kind == EP_PAIR) read_gnt = 1'b0;
+          if (src_kind_q == EP_PAIR) read_gnt = 1'b0;
         end
         EP_AI: begin
           addinv_buf.req = 1'b1;
           addinv_buf.we = 1'b1;
-          addinv_buf.sel = dst_q.sel;
-          addinv_buf.addr = write_widx;
+          addinv_buf.sel = dst_sel_q;
+          addinv_buf.addr = write_addr[WidxW-1:0];
           write_gnt = addinv_buf.gnt;
-          if (src_q.kind == EP_AI) read_gnt = 1'b0;
+          if (src_kind_q == EP_AI) read_gnt = 1'b0;
         end
-        default: ;
+        // Source-only kinds drop the words.
+        default: write_gnt = 1'b1;
       endcase
     end
   end
 
   // RETURNING WORDS
   always_comb begin
-    unique case (src_q.kind)
-      EP_SPAD: begin
+    unique case (src_kind_q)
+      EP_SPAD, EP_VAULT: begin
         src_rvalid = spad_rvalid;
         src_rdata  = spad_rdata;
       end
@@ -179,13 +232,23 @@ module rpk_expseq_mover
       end
       default: begin
         src_rvalid = 1'b0;
-        src_rdata  = stream_data;
+        src_rdata  = '0;
       end
     endcase
   end
 
-  assign push = (pipe_q[PortReadLat-1] && src_rvalid) || (stream_valid && stream_ready);
-  assign push_data = (src_q.kind == EP_STREAM) ? stream_data : src_rdata;
+  always_comb begin
+    unique case (src_kind_q)
+      EP_STREAM: source_word = stream_data;
+      EP_TRNG:   source_word = trng_data;
+      EP_ZERO:   source_word = '0;
+      default:   source_word = src_rdata;
+    endcase
+  end
+
+  assign push = (pipe_q[PortReadLat-1] && src_rvalid) || flow_take;
+  assign push_data = first_q ? ((source_word & ~WordW'(clear_lsb_q)) + WordW'(carry_q)) :
+      source_word;
   assign pop = write_want && write_gnt;
 
   assign word_fire = pop;
@@ -196,16 +259,25 @@ module rpk_expseq_mover
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q      <= 1'b0;
-      src_q         <= '0;
-      dst_q         <= '0;
+      src_kind_q    <= EP_SPAD;
+      dst_kind_q    <= EP_SPAD;
+      src_sel_q     <= '0;
+      dst_sel_q     <= '0;
+      src_addr_q    <= '0;
+      dst_addr_q    <= '0;
       count_q       <= '0;
       read_index_q  <= '0;
       write_index_q <= '0;
+      first_q       <= 1'b0;
+      clear_lsb_q   <= 1'b0;
+      carry_q       <= 1'b0;
       pipe_q        <= '0;
       head_q        <= '0;
       tail_q        <= '0;
       fill_q        <= '0;
+      read_waiting_q <= 1'b0;
     end else if (flush) begin
+      read_waiting_q <= 1'b0;
       active_q <= 1'b0;
       pipe_q   <= '0;
       head_q   <= '0;
@@ -213,18 +285,28 @@ module rpk_expseq_mover
       fill_q   <= '0;
     end else begin
       pipe_q <= {pipe_q[PortReadLat-2:0], read_gnt};
+      read_waiting_q <= read_want && !read_gnt && !start &&
+          !(write_want && !write_defer && same_port);
 
       if (start) begin
         active_q      <= (count != '0);
-        src_q         <= src;
-        dst_q         <= dst;
+        src_kind_q    <= src_kind;
+        dst_kind_q    <= dst_kind;
+        src_sel_q     <= src_sel;
+        dst_sel_q     <= dst_sel;
+        src_addr_q    <= src_addr;
+        dst_addr_q    <= dst_addr;
         count_q       <= count;
         read_index_q  <= '0;
         write_index_q <= '0;
+        first_q       <= 1'b1;
+        clear_lsb_q   <= clear_lsb;
+        carry_q       <= carry;
       end else begin
-        if (read_gnt || (stream_valid && stream_ready)) read_index_q <= read_index_q + 1'b1;
+        if (read_gnt || flow_take) read_index_q <= read_index_q + 1'b1;
         if (pop) write_index_q <= write_index_q + 1'b1;
         if (pop && (write_index_q + 1'b1 == count_q)) active_q <= 1'b0;
+        if (push) first_q <= 1'b0;
       end
 
       if (push) tail_q <= tail_q + 1'b1;
@@ -234,8 +316,12 @@ module rpk_expseq_mover
   end
 
   // FIFO STORAGE
+  // The words are zeroed with the unit clear, because they may carry key words.
   always_ff @(posedge clk) begin
-    if (push) fifo_q[tail_q] <= push_data;
+    for (int i = 0; i < Depth; i++) begin
+      if (wipe) fifo_q[i] <= '0;
+      else if (push && (tail_q == PtrW'(i))) fifo_q[i] <= push_data;
+    end
   end
 
 endmodule

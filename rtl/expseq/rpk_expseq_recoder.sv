@@ -8,7 +8,10 @@ module rpk_expseq_recoder
 
     input  logic             start,
     input  logic             binary,  // plain binary digits, no carry
+    input  logic             constant,  // binary, with a product on every digit
     input  logic             stop,
+    input  logic             wipe,  // zero the word registers
+    input  logic [SpadAw-1:0] base,  // word 0 of the exponent
     input  logic [BitsW-1:0] ebits,
     input  logic [ LenW-1:0] ewords,
     output logic             busy,
@@ -32,6 +35,8 @@ module rpk_expseq_recoder
   // DIGIT STATE
   logic                   running_q;
   logic                   binary_q;
+  logic                   constant_q;
+  logic [     SpadAw-1:0] base_q;
   logic [      BitsW-1:0] remaining_q;  // exponent bits not yet consumed
   logic                   carry_q;
   logic [    BitIdxW-1:0] bit_q;
@@ -65,7 +70,7 @@ module rpk_expseq_recoder
   assign slot_free = running_q && (!current_valid_q || !next_valid_q) && (pipe_q == '0);
   assign fetch_needed = fetch_index_q < ewords;
   assign read_req = slot_free && fetch_needed;
-  assign read_addr = {1'b0, WorkB + HalfAw'(fetch_index_q)};
+  assign read_addr = base_q + SpadAw'(fetch_index_q);
   assign zero_fill = slot_free && !fetch_needed;
   assign fill = (pipe_q[PortReadLat-1] && read_rvalid) || zero_fill;
   assign fill_data = zero_fill ? '0 : read_data;
@@ -78,9 +83,11 @@ module rpk_expseq_recoder
 
   always_comb begin
     if (binary_q) begin
+      // The constant form multiplies D on a zero digit, so every digit takes
+      // the same products.
       carry_next = 1'b0;
-      multiply   = bit_low;
-      negative   = 1'b0;
+      multiply   = bit_low || constant_q;
+      negative   = constant_q && !bit_low;
       last       = (remaining_q <= BitsW'(1));
     end else begin
       carry_next = (bit_low && carry_q) || (bit_high && (bit_low || carry_q));
@@ -101,6 +108,8 @@ module rpk_expseq_recoder
     if (!rst_n) begin
       running_q       <= 1'b0;
       binary_q        <= 1'b0;
+      constant_q      <= 1'b0;
+      base_q          <= '0;
       remaining_q     <= '0;
       carry_q         <= 1'b0;
       bit_q           <= '0;
@@ -115,6 +124,8 @@ module rpk_expseq_recoder
     end else if (start) begin
       running_q       <= 1'b1;
       binary_q        <= binary;
+      constant_q      <= constant;
+      base_q          <= base;
       remaining_q     <= ebits;
       carry_q         <= 1'b0;
       bit_q           <= '0;
@@ -136,7 +147,7 @@ module rpk_expseq_recoder
         bit_q   <= bit_q + 1'b1;
         carry_q <= carry_next;
         if (remaining_q != '0) remaining_q <= remaining_q - 1'b1;
-        if (step_valid && negative) negative_seen <= 1'b1;
+        if (step_valid && negative && !constant_q) negative_seen <= 1'b1;
         if (last) running_q <= 1'b0;
         if (word_end) begin
           current_valid_q <= next_valid_q;
@@ -147,11 +158,15 @@ module rpk_expseq_recoder
   end
 
   // WORD DATA
+  // Zeroed with the unit clear, because the words may be secret.
   always_ff @(posedge clk) begin
-    if (fill && !current_valid_q) current_q <= fill_data;
+    if (wipe) begin
+      current_q <= '0;
+      next_q    <= '0;
+    end else if (fill && !current_valid_q) current_q <= fill_data;
     else if (advance) current_q <= word_end ? next_q : current_q >> 1;
 
-    if (fill && current_valid_q) next_q <= fill_data;
+    if (!wipe && fill && current_valid_q) next_q <= fill_data;
   end
 
 endmodule

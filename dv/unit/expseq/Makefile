@@ -6,10 +6,19 @@ ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/expseq
 JOBS  ?= 2
 SEED  ?= 3
-CASES  := modmul modinv modexp_pub unsupported abort random
+PUBLIC := modmul modinv modexp_pub unsupported abort random
+SECRET := modexp_sec rsa rsa_large secret_abort
+CASES  := $(PUBLIC) $(SECRET)
+# The secret files need AI_ADDP, the zero buffer and pair.clearing in the
+# real units, so real runs the public files until those land.
+REAL_CASES ?= $(PUBLIC)
 STALLS ?= 0 20 60
 SWEEPS ?= modexp_pub:pub_s1_e65537 modexp_pub:pub_s1_rerun_e7 modmul:modmul_s2_random \
           modinv:modinv_s2_random
+# Secret sweeps abort every STRIDE-th cycle and every cycle of the final clear.
+STRIDE ?= 29
+SECRET_SWEEPS ?= rsa:rsa_s2_e65537_blind_verify_random0 modexp_sec:sec_blind_s2_random0 \
+                 modexp_sec:sec_mem_s2_random0
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/expseq/rpk_expseq_pkg.sv \
@@ -22,6 +31,7 @@ RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/expseq/rpk_expseq_mover.sv \
        $(ROOT)/rtl/expseq/rpk_expseq_check.sv \
        $(ROOT)/rtl/expseq/rpk_expseq_recoder.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_ladder.sv \
        $(ROOT)/rtl/expseq/rpk_expseq.sv
 DV  := $(ROOT)/dv/checkers/rpk_expseq_checker.sv \
        $(ROOT)/dv/checkers/rpk_expseq_mover_checker.sv \
@@ -71,12 +81,20 @@ test: $(TB_BIN)
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
 	done
+	@set -e; for sweep in $(SECRET_SWEEPS); do \
+	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/sweep_$$name.log; \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
+	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
+	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
+	done
 
 real: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) -DRPK_REAL_UNITS -Mdir $(BUILD)/real $(RTL) $(UNITS) $(DV) \
 	  > $(BUILD)/real_build.log 2>&1 || { tail -30 $(BUILD)/real_build.log; exit 1; }
-	@set -e; for c in $(CASES); do \
+	@set -e; for c in $(REAL_CASES); do \
 	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $(BUILD)/real_$$c.log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $(BUILD)/real_$$c.log; echo "expseq_$$c FAILED"; exit 1; }; \

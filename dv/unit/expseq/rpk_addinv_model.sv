@@ -55,13 +55,20 @@ module rpk_addinv_model
   assign buf_port.rdata = pipe_data_q[1];
 
   // WIDE ARITHMETIC
+  // Select 6 reads as zero.
   function automatic big_t get_buffer(logic [2:0] b, int s);
     big_t value = '0;
+    if (b == 3'd6 || b == AiSelN0) return '0;
     for (int i = s - 1; i >= 0; i--) value = (value << WordW) | big_t'(buffer[b][i]);
     return value;
   endfunction
 
   function automatic void put_buffer(logic [2:0] b, int s, big_t value);
+    if (b >= 3'd6) begin
+      $error("addinv model: result into select %0d", b);
+      errors++;
+      return;
+    end
     for (int i = 0; i < s; i++) buffer[b][i] = value[i*WordW+:WordW];
   endfunction
 
@@ -124,6 +131,12 @@ module rpk_addinv_model
         result_flag = (a >= b);
         countdown   = s + 4;
       end
+      AI_ADDP: begin
+        sum = wide_t'(a) + wide_t'(b);
+        result = big_t'(sum);
+        result_flag = sum[WordW*s];
+        countdown = s + 6;
+      end
       AI_R2: begin
         odd_part = s;
         while (odd_part % 2 == 0) odd_part = odd_part / 2;
@@ -163,7 +176,7 @@ module rpk_addinv_model
     int s;
     s = int'(command_words);
     unique case (command_op)
-      AI_ADD, AI_SUB, AI_R2: put_buffer(command_dst, s, result);
+      AI_ADD, AI_SUB, AI_R2, AI_ADDP: put_buffer(command_dst, s, result);
       AI_INV: begin
         for (int b = 0; b < NumBuffers; b++) begin
           if (b != int'(AiSelN) && b != int'(command_dst)) begin
@@ -200,7 +213,7 @@ module rpk_addinv_model
       if (ctl.cmd_valid && !busy_q) begin
         start(ctl.cmd);
         busy_next = 1'b1;
-      end else if (busy_q && ctl.abort) begin
+      end else if (busy_q && ctl.abort && command_op != AI_CLEAR) begin
         busy_next = 1'b0;
       end else if (busy_q) begin
         countdown--;
@@ -217,8 +230,7 @@ module rpk_addinv_model
       read_data  = '0;
       if (buf_port.req && !busy_q && !stall_q) begin
         if (buf_port.sel == 3'd6) begin
-          $error("addinv model: buffer select 6");
-          errors++;
+          read_valid = !buf_port.we;
         end else if (buf_port.we) begin
           if (buf_port.sel == AiSelN0) n0 = buf_port.wdata;
           else buffer[buf_port.sel][buf_port.addr] = buf_port.wdata;

@@ -2,16 +2,46 @@
 module rpk_expseq_tb;
   import rpk_pkg::*;
 
-  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned RegionWords = 64;
+  localparam int unsigned ClearLimit = 400;  // cycles from reset to idle
   localparam logic [WordW-1:0] OutPattern = 64'ha5a5_0000_5a5a_0000;
   typedef logic [MaxBits-1:0] big_t;
 
+  // One line of a case file
+  typedef struct {
+    string      name;
+    logic [7:0] op;
+    int         bits;
+    int         ebits;
+    logic [7:0] flags;
+    int         slot;
+    int         key_ebits;
+    big_t       n;
+    big_t       a;
+    big_t       b;
+    big_t       e;
+    big_t       p;
+    big_t       q;
+    big_t       dp;
+    big_t       dq;
+    big_t       qinv;
+    big_t       trng;
+    int         trng_words;
+    int         trng_gap;
+    int         trng_stop;
+    int         timeout;
+    int         status;
+    big_t       result;
+    int         products0;
+    int         products1;
+    int         abort_at;
+    int         reset_at;
+    string      group;
+  } case_t;
+
   logic clk;
   logic rst_n;
-  /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound checker
-  logic trng_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -24,6 +54,10 @@ module rpk_expseq_tb;
   rpk_addinv_if addinv ();
   rpk_buf_if addinv_buf ();
 
+  logic             trng_valid;
+  logic             trng_ready;
+  logic [WordW-1:0] trng_data;
+
   rpk_expseq u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -33,9 +67,9 @@ module rpk_expseq_tb;
       .pair_buf  (pair_buf.requester),
       .addinv    (addinv.seq),
       .addinv_buf(addinv_buf.requester),
-      .trng_valid(1'b0),
+      .trng_valid(trng_valid),
       .trng_ready(trng_ready),
-      .trng_data ('0)
+      .trng_data (trng_data)
   );
 
   rpk_spad_model u_spad (
@@ -74,11 +108,37 @@ module rpk_expseq_tb;
   );
 `endif
 
+  // TRNG SOURCE
+  // Word k of the case is offered after trng_gap cycles of trng_ready, and
+  // no word is offered from index trng_stop on.
+  big_t trng_pool;
+  int   trng_total = 0;
+  int   trng_index = 0;
+  int   trng_wait = 0;
+  int   trng_gap = 0;
+  int   trng_stop = -1;
+
+  assign trng_valid = rst_n && (trng_index < trng_total) && (trng_index != trng_stop) &&
+      (trng_wait >= trng_gap);
+  assign trng_data = trng_valid ? trng_pool[trng_index*WordW+:WordW] : '0;
+
+  always @(posedge clk) begin
+    if (trng_valid && trng_ready) begin
+      trng_index <= trng_index + 1;
+      trng_wait  <= 0;
+    end else if (trng_ready) begin
+      trng_wait <= trng_wait + 1;
+    end
+  end
+
   // SCOREBOARD
   int passed = 0;
   int failed = 0;
   int watchdog_limit = Watchdog;
   int last_cycles = 0;
+  int stall_rate = 0;
+  int group_cycles[string];
+  int group_products[string];
 
   function automatic logic [LenW-1:0] words_of(int nbits);
     return LenW'((nbits + 63) / 64);
@@ -87,6 +147,46 @@ module rpk_expseq_tb;
   function automatic void load_region(logic [HalfAw-1:0] base, big_t value);
     for (int i = 0; i < RegionWords; i++)
     u_spad.mem[SpadAw'(base)+SpadAw'(i)] = value[i*WordW+:WordW];
+  endfunction
+
+  function automatic void load_junk(logic [HalfAw-1:0] base);
+    for (int i = 0; i < RegionWords; i++) u_spad.mem[SpadAw'(base)+SpadAw'(i)] = {$urandom, $urandom};
+  endfunction
+
+  function automatic void load_field(int slot, int offset, big_t value, int count);
+    for (int i = 0; i < count; i++) begin
+      u_spad.mem[VaultBase+SpadAw'(SlotWords*slot)+SpadAw'(offset+i)] = value[i*WordW+:WordW];
+    end
+  endfunction
+
+  // Slot layouts of the interface note, with junk around the fields
+  function automatic void load_slot(case_t c);
+    int s, h;
+    slot_header_t header;
+    s = int'(words_of(c.bits));
+    h = (s + 1) / 2;
+    for (int i = 0; i < SlotWords; i++) begin
+      u_spad.mem[VaultBase+SpadAw'(SlotWords*c.slot)+SpadAw'(i)] = {$urandom, $urandom};
+    end
+    header = '0;
+    header.words = LenW'(s);
+    if (c.op == OP_RSA_CRT_PRIV) begin
+      header.kind  = KEY_RSA;
+      header.ebits = KeyEbitsW'(c.key_ebits);
+      load_field(c.slot, 1, c.n, s);
+      load_field(c.slot, 1 + s, c.e, 1);
+      load_field(c.slot, 2 + s, c.p, h);
+      load_field(c.slot, 2 + s + h, c.q, h);
+      load_field(c.slot, 2 + s + 2 * h, c.dp, h);
+      load_field(c.slot, 2 + s + 3 * h, c.dq, h);
+      load_field(c.slot, 2 + s + 4 * h, c.qinv, h);
+    end else begin
+      header.kind  = KEY_EXP;
+      header.prime = c.flags[FlagBlind];
+      load_field(c.slot, 1, c.n, s);
+      load_field(c.slot, 1 + s, c.b, s);
+    end
+    load_field(c.slot, 0, big_t'(header), 1);
   endfunction
 
   function automatic big_t read_out(int s);
@@ -111,7 +211,8 @@ module rpk_expseq_tb;
 `endif
   endfunction
 
-  // After an abort every unit buffer must read as zero.
+  // Every unit buffer must read as zero after a secret job, an abort and a
+  // reset.
   function automatic logic units_cleared();
 `ifdef RPK_REAL_UNITS
     return 1'b1;
@@ -125,36 +226,122 @@ module rpk_expseq_tb;
 `endif
   endfunction
 
-  task automatic run_case(string name, logic [7:0] op, int bits, int ebits, big_t n, big_t a,
-                          big_t b, int expect_status, big_t expect_result, int expect_p0,
-                          int expect_p1, int abort_at, int reset_at);
+  // The sequencer's own word registers are zeroed with the unit clear.
+  function automatic logic sequencer_wiped();
+    for (int i = 0; i < 4; i++) if (u_dut.u_mover.fifo_q[i] != '0) return 1'b0;
+    return (u_dut.u_ladder.current_q == '0) && (u_dut.u_ladder.next_q == '0) &&
+        (u_dut.u_recoder.current_q == '0) && (u_dut.u_recoder.next_q == '0) &&
+        (u_dut.step_q == '0);
+  endfunction
+
+  // No word of a secret key field may appear in the working half.
+  function automatic logic key_word_in_work(case_t c);
+    int s, h;
+    logic [WordW-1:0] secret[$];
+    s = int'(words_of(c.bits));
+    h = (s + 1) / 2;
+    if (c.op == OP_RSA_CRT_PRIV) begin
+      for (int i = 0; i < h; i++) begin
+        secret.push_back(c.p[i*WordW+:WordW]);
+        secret.push_back(c.q[i*WordW+:WordW]);
+        secret.push_back(c.dp[i*WordW+:WordW]);
+        secret.push_back(c.dq[i*WordW+:WordW]);
+        secret.push_back(c.qinv[i*WordW+:WordW]);
+      end
+    end else begin
+      for (int i = 0; i < s; i++) secret.push_back(c.b[i*WordW+:WordW]);
+    end
+    for (int w = 0; w < 2 ** HalfAw; w++) begin
+      foreach (secret[k]) begin
+        if (secret[k] != '0 && secret[k] != 64'd1 && u_spad.mem[w] == secret[k]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Derived values of special inputs can repeat key words (m = n - 1 gives
+  // m_q = q - 1), so the working-half scan runs on random messages only.
+  function automatic logic is_random(string name);
+    for (int i = 0; i + 6 <= name.len(); i++) if (name.substr(i, i + 5) == "random") return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic slot_job(case_t c);
+    return (c.op == OP_RSA_CRT_PRIV) || (c.op == OP_MODEXP_SEC && c.flags[FlagSlotExp]);
+  endfunction
+
+  function automatic logic secret_job(case_t c);
+    return (c.op == OP_RSA_CRT_PRIV) || (c.op == OP_MODEXP_SEC);
+  endfunction
+
+  task automatic reset_and_wait(output string reason);
+    int cycles;
+    reason = "";
+    rst_n  = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (spad.req || pair_buf.req || addinv_buf.req || pair.step_valid || addinv.cmd_valid ||
+          pair.clear || trng_ready || job.done) begin
+        reason = "request or done while in reset";
+      end
+    end
+    rst_n  = 1'b1;
+    cycles = 0;
+    while (!job.idle && cycles < ClearLimit) begin
+      @(negedge clk);
+      cycles++;
+      if (job.done) reason = "done pulse after reset";
+    end
+    if (!job.idle) reason = "not idle after reset";
+    else if (!units_cleared()) reason = "unit buffers not cleared after reset";
+  endtask
+
+  task automatic run_case(case_t c, int abort_at, int reset_at);
     int s;
     int cycles;
     int errors_before;
+    int reads_before;
     string reason;
     status_e status;
     logic [CountW-1:0] products0, products1;
     big_t result, mask;
 
-    s = int'(words_of(bits));
+    s = int'(words_of(c.bits));
     errors_before = model_errors();
-    load_region(WorkA, a);
-    load_region(WorkB, b);
-    load_region(WorkN, n);
+    load_region(WorkA, c.a);
+    if (slot_job(c)) begin
+      load_junk(WorkN);
+      load_junk(WorkB);
+      load_slot(c);
+    end else begin
+      load_region(WorkB, c.b);
+      load_region(WorkN, c.n);
+    end
     for (int i = 0; i < RegionWords; i++)
       u_spad.mem[SpadAw'(WorkOut)+SpadAw'(i)] = OutPattern | WordW'(i);
+    // the host sweeps the rest of the working half after a secret job
+    for (int i = int'(WorkScratch); i < 2 ** HalfAw; i++) u_spad.mem[i] = '0;
+    reads_before = u_spad.vault_reads;
 
     // start
     while (!job.idle) @(negedge clk);
+    trng_pool = c.trng;
+    trng_total = c.trng_words;
+    trng_gap = c.trng_gap;
+    trng_stop = c.trng_stop;
+    trng_index = 0;
+    trng_wait = 0;
     job.params = '{
-        opcode: opcode_e'(op),
-        flags: '0,
-        slot: '0,
-        bits: BitsW'(bits),
+        opcode: opcode_e'(c.op),
+        flags: c.flags,
+        slot: SlotW'(c.slot),
+        bits: BitsW'(c.bits),
         words: LenW'(s),
-        ebits: BitsW'(ebits),
-        ewords: words_of(ebits)
+        ebits: BitsW'(c.ebits),
+        ewords: words_of(c.ebits),
+        key_ebits: KeyEbitsW'(c.key_ebits)
     };
+    job.trng_timeout = CountW'(c.timeout);
     job.start = 1'b1;
     @(negedge clk);
     job.start = 1'b0;
@@ -173,26 +360,22 @@ module rpk_expseq_tb;
       end
     end
 
-    // A reset drops the job without done. The next case starts in the first
-    // cycle after the reset ends.
+    // A reset drops the job without done. The unit clear runs before idle
+    // rises, and the next case starts in the first idle cycle.
     if (reset_at != 0) begin
       if (job.done) reason = "done before the reset";
-      rst_n = 1'b0;
-      repeat (3) begin
-        @(negedge clk);
-        if (spad.req || pair_buf.req || addinv_buf.req || pair.step_valid || addinv.cmd_valid ||
-            job.done) begin
-          reason = "request or done while in reset";
-        end
+      job.abort = 1'b0;
+      begin
+        string reset_reason;
+        reset_and_wait(reset_reason);
+        if (reason == "") reason = reset_reason;
       end
-      rst_n = 1'b1;
-      if (!job.idle) reason = "not idle after reset";
       if (reason == "") begin
         passed++;
-        $display("PASS %-28s s=%0d reset at cycle %0d", name, s, cycles);
+        $display("PASS %-32s s=%0d reset at cycle %0d", c.name, s, cycles);
       end else begin
         failed++;
-        $display("FAIL %-28s s=%0d reset at cycle %0d: %s", name, s, cycles, reason);
+        $display("FAIL %-32s s=%0d reset at cycle %0d: %s", c.name, s, cycles, reason);
       end
       return;
     end
@@ -200,63 +383,83 @@ module rpk_expseq_tb;
     products0 = job.products0;
     products1 = job.products1;
     job.abort = 1'b0;
+    @(negedge clk);
 
     // check
     mask = (big_t'(1) << (WordW * s)) - 1'b1;
     result = read_out(s);
     if (reason != "") begin
-    end else if (int'(status) != expect_status) begin
-      reason = $sformatf("status %02h, expected %02h", status, expect_status);
-    end else if (status == ST_OK && result != (expect_result & mask)) begin
-      reason = $sformatf("result %h, expected %h", result, expect_result);
+    end else if (int'(status) != c.status && abort_at == 0) begin
+      reason = $sformatf("status %02h, expected %02h", status, c.status);
+    end else if (abort_at != 0 && status != ST_ABORTED) begin
+      reason = $sformatf("status %02h after an abort", status);
+    end else if (status == ST_OK && result != (c.result & mask)) begin
+      reason = $sformatf("result %0h, expected %0h", result, c.result & mask);
     end else if (status != ST_OK && status != ST_ABORTED && !out_untouched()) begin
       reason = "WorkOut written on a failed job";
-    end else if (expect_p0 >= 0 && products0 != CountW'(expect_p0)) begin
-      reason = $sformatf("mont0 products %0d, expected %0d", products0, expect_p0);
-    end else if (expect_p1 >= 0 && products1 != CountW'(expect_p1)) begin
-      reason = $sformatf("mont1 products %0d, expected %0d", products1, expect_p1);
+    end else if (abort_at == 0 && c.products0 >= 0 && products0 != CountW'(c.products0)) begin
+      reason = $sformatf("mont0 products %0d, expected %0d", products0, c.products0);
+    end else if (abort_at == 0 && c.products1 >= 0 && products1 != CountW'(c.products1)) begin
+      reason = $sformatf("mont1 products %0d, expected %0d", products1, c.products1);
     end else if (model_errors() != errors_before) begin
       reason = "unit model reported a contract error";
-    end else if (status == ST_ABORTED && !units_cleared()) begin
-      reason = "unit buffers not cleared after abort";
-    end else if (u_spad.vault_reads != 0) begin
-      reason = "key vault read";
+    end else if ((status == ST_ABORTED || secret_job(c)) && !units_cleared()) begin
+      reason = "unit buffers not cleared";
+    end else if ((status == ST_ABORTED || secret_job(c)) && !sequencer_wiped()) begin
+      reason = "sequencer word registers not cleared";
+    end else if (!slot_job(c) && u_spad.vault_reads != reads_before) begin
+      reason = "key vault read by a job without a slot";
+    end else if (u_spad.vault_writes != 0) begin
+      reason = "key vault written";
+    end else if (slot_job(c) && is_random(c.name) && key_word_in_work(c)) begin
+      reason = "key word found in the working half";
+    end else if (abort_at == 0 && c.group != "-" && stall_rate == 0) begin
+      if (!group_cycles.exists(c.group)) begin
+        group_cycles[c.group]   = cycles;
+        group_products[c.group] = int'(products0) * 65536 + int'(products1);
+      end else if (group_cycles[c.group] != cycles) begin
+        reason = $sformatf("cycles %0d differ from %0d in group %s", cycles,
+                           group_cycles[c.group], c.group);
+      end else if (group_products[c.group] != int'(products0) * 65536 + int'(products1)) begin
+        reason = $sformatf("product counts differ in group %s", c.group);
+      end
     end
 
     if (reason == "") begin
       passed++;
-      $display("PASS %-28s s=%0d cycles=%0d mont0=%0d mont1=%0d", name, s, cycles, products0,
+      $display("PASS %-32s s=%0d cycles=%0d mont0=%0d mont1=%0d", c.name, s, cycles, products0,
                products1);
     end else begin
       failed++;
-      $display("FAIL %-28s s=%0d cycles=%0d: %s", name, s, cycles, reason);
+      $display("FAIL %-32s s=%0d cycles=%0d: %s", c.name, s, cycles, reason);
     end
     last_cycles = cycles;
     repeat (3) @(negedge clk);
   endtask
 
   // ABORT SWEEP
-  // The case is aborted in every cycle of its clean run, and each abort is
-  // followed by the same case run cleanly. Late product pulses, requests and
-  // returns around the abort then meet every phase of the routine. The sweep
-  // stops at its first failure, because a hung sequencer never goes idle.
-  task automatic abort_sweep(string name, logic [7:0] op, int bits, int ebits, big_t n, big_t a,
-                             big_t b, int expect_status, big_t expect_result, int expect_p0,
-                             int expect_p1);
+  // The case is aborted in every stride-th cycle of its clean run and in
+  // every one of its last TailCycles, which hold the final unit clear. Each
+  // abort is followed by the same case run cleanly. The sweep stops at its
+  // first failure, because a hung sequencer never goes idle.
+  localparam int unsigned TailCycles = 160;
+
+  task automatic abort_sweep(case_t c, int stride);
     int length;
     int failed_before;
+    case_t aborted;
 
-    run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1, 0,
-             0);
+    run_case(c, 0, 0);
     length = last_cycles;
     watchdog_limit = 20 * length + 1000;
     for (int cycle = 1; cycle < length && failed == 0; cycle++) begin
+      if (cycle % stride != 0 && cycle < length - int'(TailCycles)) continue;
       failed_before = failed;
-      run_case($sformatf("%s_abort%0d", name, cycle), op, bits, ebits, n, a, b, int'(ST_ABORTED),
-               '0, -1, -1, cycle, 0);
+      aborted = c;
+      aborted.name = $sformatf("%s_abort%0d", c.name, cycle);
+      run_case(aborted, cycle, 0);
       if (failed != failed_before) break;
-      run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1,
-               0, 0);
+      run_case(c, 0, 0);
       if (last_cycles < length) length = last_cycles;
     end
     watchdog_limit = Watchdog;
@@ -266,26 +469,31 @@ module rpk_expseq_tb;
   initial begin
     string path;
     string line;
-    string name;
     int fd;
     int fields;
-    logic [7:0] op;
-    int bits, ebits, expect_status, expect_p0, expect_p1, abort_at, reset_at;
-    big_t n, a, b, expect_result;
+    int stride;
+    case_t c;
     string sweep_name;
     logic  sweep;
+    string reason;
 
-    sweep      = $value$plusargs("abort_sweep=%s", sweep_name);
-    rst_n      = 1'b0;
-    job.params = '0;
-    job.start  = 1'b0;
-    job.abort  = 1'b0;
+    sweep = $value$plusargs("abort_sweep=%s", sweep_name);
+    if (!$value$plusargs("abort_stride=%d", stride)) stride = 1;
+    // Cycle counts repeat only when the models withhold nothing.
+    if (!$value$plusargs("stall=%d", stall_rate)) stall_rate = 20;
+    rst_n            = 1'b0;
+    job.params       = '0;
+    job.trng_timeout = '0;
+    job.start        = 1'b0;
+    job.abort        = 1'b0;
     if (!$value$plusargs("cases=%s", path)) $fatal(1, "no +cases= file given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    // The first reset must clear the random contents of every unit buffer.
+    repeat (2) @(negedge clk);
+    reset_and_wait(reason);
+    if (reason != "") $fatal(1, "expseq_tb: first reset: %s", reason);
     repeat (2) @(negedge clk);
 
     while ($fgets(
@@ -294,31 +502,42 @@ module rpk_expseq_tb;
       if (line.len() < 2 || line.substr(0, 0) == "#") continue;
       fields = $sscanf(
           line,
-          "%s %h %d %d %h %h %h %h %h %d %d %d %d",
-          name,
-          op,
-          bits,
-          ebits,
-          n,
-          a,
-          b,
-          expect_status,
-          expect_result,
-          expect_p0,
-          expect_p1,
-          abort_at,
-          reset_at
+          "%s %h %d %d %h %d %d %h %h %h %h %h %h %h %h %h %h %d %d %d %d %h %h %d %d %d %d %s",
+          c.name,
+          c.op,
+          c.bits,
+          c.ebits,
+          c.flags,
+          c.slot,
+          c.key_ebits,
+          c.n,
+          c.a,
+          c.b,
+          c.e,
+          c.p,
+          c.q,
+          c.dp,
+          c.dq,
+          c.qinv,
+          c.trng,
+          c.trng_words,
+          c.trng_gap,
+          c.trng_stop,
+          c.timeout,
+          c.status,
+          c.result,
+          c.products0,
+          c.products1,
+          c.abort_at,
+          c.reset_at,
+          c.group
       );
-      if (fields != 13) $fatal(1, "unparsed case line: %s", line);
+      if (fields != 28) $fatal(1, "unparsed case line (%0d fields): %s", fields, line);
       if (sweep) begin
-        if (name == sweep_name) begin
-          abort_sweep(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0,
-                      expect_p1);
-        end
+        if (c.name == sweep_name) abort_sweep(c, stride);
         continue;
       end
-      run_case(name, op, bits, ebits, n, a, b, expect_status, expect_result, expect_p0, expect_p1,
-               abort_at, reset_at);
+      run_case(c, c.abort_at, c.reset_at);
     end
     $fclose(fd);
 

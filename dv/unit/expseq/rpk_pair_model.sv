@@ -12,6 +12,7 @@ module rpk_pair_model
 );
 
   typedef logic [MaxBits-1:0] big_t;
+  typedef logic [2*MaxBits-1:0] wide_t;
 
   // STORAGE
   logic            [WordW-1:0] region       [       4] [MaxWords];
@@ -25,6 +26,11 @@ module rpk_pair_model
   int                          clear_wait;
   int                          errors;
 
+  // STREAM PORT
+  logic            [WordW-1:0] stream_words [$];
+  longint unsigned             stream_at;
+  int                          stream_instance;
+
   // The stall rate can be changed at run time with +stall=<percent>.
   int unsigned stall_percent;
 
@@ -35,6 +41,7 @@ module rpk_pair_model
   // PORT REGISTERS
   logic                        ready_q;
   logic                        idle_q;
+  logic                        clearing_q;
   logic                        stall_q;
   logic            [      1:0] busy_q;
   logic            [      1:0] done_q;
@@ -45,8 +52,9 @@ module rpk_pair_model
   assign ctl.idle = idle_q;
   assign ctl.busy = busy_q;
   assign ctl.product_done = done_q;
-  assign ctl.stream_valid = 1'b0;
-  assign ctl.stream_data = '0;
+  assign ctl.clearing = clearing_q;
+  assign ctl.stream_valid = (stream_words.size() != 0) && (cycle >= stream_at);
+  assign ctl.stream_data = (stream_words.size() != 0) ? stream_words[0] : '0;
   assign buf_port.gnt = buf_port.req && idle_q && !stall_q;
   assign buf_port.rvalid = pipe_valid_q[1];
   assign buf_port.rdata = pipe_data_q[1];
@@ -121,6 +129,46 @@ module rpk_pair_model
     endcase
   endfunction
 
+  // A plain product of len_a words of the P stream and len_b words of its
+  // B source, into a region or onto the stream.
+  task automatic accept_plain(pair_step_t step);
+    int    la;
+    int    lb;
+    int    latency;
+    wide_t a, b, product;
+    la = int'(step.len_a);
+    lb = int'(step.len_b);
+    if (step.mont1.en || !step.mont0.en) begin
+      $error("pair model: plain products run on mont0 alone");
+      errors++;
+      return;
+    end
+    if (lb < 1 || lb > 32 || (step.mont0.dst != DstStream && la + lb > MaxWords)) begin
+      $error("pair model: plain product of %0d x %0d words", la, lb);
+      errors++;
+      return;
+    end
+    a = '0;
+    b = '0;
+    for (int i = la - 1; i >= 0; i--) a = (a << WordW) | wide_t'(region[step.p_region][i]);
+    for (int i = lb - 1; i >= 0; i--) begin
+      b = (b << WordW) | wide_t'(region[(step.mont0.bsrc == BSRC_Q) ? step.q_region :
+          step.p_region][i]);
+    end
+    if (step.mont0.bsrc == BSRC_ONE) b = wide_t'(1);
+    product = a * b;
+    latency = 22 + (lb - 1) * ((la > 6) ? la : 6) + la + lb;
+    if (step.mont0.dst == DstStream) begin
+      for (int i = 0; i < la + lb; i++) stream_words.push_back(product[i*WordW+:WordW]);
+      stream_at = cycle + longint'(latency - la - lb);
+      stream_instance = 0;
+    end else begin
+      for (int i = 0; i < la + lb; i++) region[step.mont0.dst[1:0]][i] = product[i*WordW+:WordW];
+      done_at[0].push_back(cycle + longint'(latency));
+    end
+    accept_wait = latency;
+  endtask
+
   task automatic accept(pair_step_t step);
     int   s;
     int   latency;
@@ -133,8 +181,8 @@ module rpk_pair_model
       return;
     end
     if (step.mont0.plain || step.mont1.plain) begin
-      $error("pair model: plain products are not modelled (len_b %0d)", step.len_b);
-      errors++;
+      accept_plain(step);
+      return;
     end
     if ((step.mont0.en && step.mont0.dst > 3'd3) || (step.mont1.en && step.mont1.dst > 3'd3)) begin
       $error("pair model: modular result sent to the stream");
@@ -150,8 +198,9 @@ module rpk_pair_model
     a1 = get_region(step.q_region, s);
     b1 = operand(step.p_region, step.q_region, step.mont1.bsrc, s);
     latency = s * s + 2 * s + 20;
+    // One operand below N and the other below R keeps the product below 2N.
     if (step.mont0.en) begin
-      if (a0 >= n || b0 >= n) begin
+      if (a0 >= n && b0 >= n) begin
         $error("pair model: mont0 operand not below N");
         errors++;
       end
@@ -159,7 +208,7 @@ module rpk_pair_model
       done_at[0].push_back(cycle + longint'(latency));
     end
     if (step.mont1.en) begin
-      if (a1 >= n || b1 >= n) begin
+      if (a1 >= n && b1 >= n) begin
         $error("pair model: mont1 operand not below N");
         errors++;
       end
@@ -184,8 +233,10 @@ module rpk_pair_model
       done_at[1].delete();
       accept_wait = 0;
       clear_wait  = 0;
+      stream_words.delete();
       ready_q <= 1'b0;
       idle_q <= 1'b1;
+      clearing_q <= 1'b0;
       stall_q <= 1'b0;
       busy_q <= '0;
       done_q <= '0;
@@ -200,6 +251,10 @@ module rpk_pair_model
         end
       end
       if (accept_wait > 0) accept_wait--;
+      if (ctl.stream_valid && ctl.stream_ready) begin
+        void'(stream_words.pop_front());
+        if (stream_words.size() == 0) done_now[stream_instance] = 1'b1;
+      end
       if (ctl.step_valid && ready_q) accept(ctl.step);
 
       // buffer port
@@ -225,9 +280,11 @@ module rpk_pair_model
       pipe_data_q[1] <= pipe_data_q[0];
 
       // abort and clear
+      // An abort never cuts a clear short.
       if (ctl.abort) begin
         done_at[0].delete();
         done_at[1].delete();
+        stream_words.delete();
         accept_wait = 0;
         done_now = '0;
       end
@@ -244,13 +301,16 @@ module rpk_pair_model
         clear_wait--;
       end
 
-      idle_q <= (done_at[0].size() == 0) && (done_at[1].size() == 0) && (clear_wait == 0);
-      busy_q <= {done_at[1].size() != 0, done_at[0].size() != 0};
+      idle_q <= (done_at[0].size() == 0) && (done_at[1].size() == 0) && (clear_wait == 0) &&
+          (stream_words.size() == 0);
+      clearing_q <= (clear_wait != 0);
+      busy_q <= {done_at[1].size() != 0, done_at[0].size() != 0 || stream_words.size() != 0};
       done_q <= done_now;
       ready_q <= (accept_wait == 0) && (clear_wait == 0) && !ctl.abort &&
+          (stream_words.size() == 0) &&
           !(ctl.step_valid && ready_q) && ($urandom_range(
           99
-      ) >= StallPercent);
+      ) >= stall_percent);
       stall_q <= $urandom_range(99) < stall_percent;
     end
   end

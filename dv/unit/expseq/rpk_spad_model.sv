@@ -14,6 +14,7 @@ module rpk_spad_model
 
   logic [WordW-1:0] mem          [Words];
   int               vault_reads;
+  int               vault_writes;
 
   // The stall rate can be changed at run time with +stall=<percent>.
   int unsigned stall_percent;
@@ -38,12 +39,14 @@ module rpk_spad_model
       stall_q <= 1'b0;
       pipe_valid_q <= '0;
       vault_reads = 0;
+      vault_writes = 0;
     end else begin
       read_valid = 1'b0;
       read_data  = '0;
       if (port.req && !stall_q) begin
         if (port.we) begin
           mem[port.addr] = port.wdata;
+          if (port.addr[SpadAw-1]) vault_writes++;
         end else begin
           read_valid = 1'b1;
           read_data  = mem[port.addr];
