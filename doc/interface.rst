@@ -565,8 +565,11 @@ words, written as one AXI beat.
    * - 0
      - 63:32
      - ``cycles``
-     - Cycles from the descriptor fetch request to the record's AW,
-       saturating.
+     - Cycles from the descriptor fetch request to the record's write. The
+       cycle in which the fetch is requested is counted, and the first cycle
+       with the record's ``AWVALID`` high is not. The fetch is requested 4
+       cycles before the descriptor read's first ``ARVALID``. The count
+       saturates at 2^32 - 1.
    * - 1
      - 31:0
      - ``products0``
@@ -617,7 +620,8 @@ Status codes
      - The slot's type or size disagrees with the opcode and ``bits``.
    * - 0x07
      - ``BAD_FLAGS``
-     - Reserved flag bits set. Flags an opcode does not use are ignored.
+     - Reserved flag bits set, or ``BLIND`` on ``MODEXP_SEC`` without
+       ``SLOT_EXP``. Flags an opcode does not use are ignored.
    * - 0x08
      - ``UNSUPPORTED``
      - Not given by this build. The code is kept for later opcodes.
