@@ -430,11 +430,13 @@ clean run.
 
 ``make -C dv/unit/expseq test`` runs every file against the models with
 0, 20 and 60 percent of requests held off by the models, then the seven
-abort sweeps. ``make -C dv/unit/expseq real`` runs the public files and
-their four sweeps against ``rtl/mont`` and ``rtl/addinv`` in place of the
-two unit models. The buffer check after an abort and the model contract
-checks need the models, so they are skipped in the ``real`` run. Both
-targets start from a random initial state.
+abort sweeps. ``make -C dv/unit/expseq real`` runs every file against
+``rtl/mont`` and ``rtl/addinv`` in place of the two unit models, with the
+scratchpad model at its default 20 percent, then the secret files again at
+0 percent (where the group check runs on the real pair), then the seven
+sweeps. The buffer check and the model contract checks need the models, so
+they are skipped in the ``real`` run. Both targets start from a random
+initial state.
 
 =========================  ============================  ===================
 Target                     Units                         Result
@@ -448,44 +450,53 @@ Target                     Units                         Result
                                                          (1,197, 1,357, 833,
                                                          631, 739, 601 and
                                                          475 jobs)
-``real``                   ``rtl/mont``, ``rtl/addinv``  197 of 197 public
-                                                         cases pass, and
-                                                         every job of the
-                                                         four abort sweeps
-                                                         passes (3,473,
-                                                         5,019, 3,177 and
-                                                         4,211 jobs)
+``real``                   ``rtl/mont``, ``rtl/addinv``  every case of the
+                                                         ten files passes
+                                                         (575 cases), the
+                                                         four secret files
+                                                         pass again at 0
+                                                         percent (378
+                                                         cases), and every
+                                                         job of the seven
+                                                         sweeps passes
+                                                         (3,473, 5,019,
+                                                         3,177, 4,211,
+                                                         1,161, 897 and 669
+                                                         jobs)
 =========================  ============================  ===================
 
-Cycle counts of one job from ``job.start`` to ``job.done``, taken from the
-0 percent run of ``make -C dv/unit/expseq test`` with the unit models, are:
+Cycle counts of one job from ``job.start`` to ``job.done`` with the real
+pair and add/inv unit, taken from the 0 percent run of the secret files in
+``make -C dv/unit/expseq real``, are:
 
 ==============================  =====  =========  =======  =======
 Job                             s      Cycles     mont0    mont1
 ==============================  =====  =========  =======  =======
-MODEXP_SEC, memory, 100 bits    2      2,412      111      100
-MODEXP_SEC, EXP slot            2      2,941      139      128
-MODEXP_SEC, EXP slot, BLIND     2      4,246      204      192
-RSA_CRT_PRIV                    2      3,311      159      128
-RSA_CRT_PRIV, BLIND, VERIFY     2      6,223      331      290
-RSA_CRT_PRIV                    16     100,453    1,064    1,024
-RSA_CRT_PRIV, BLIND, VERIFY     16     125,778    1,236    1,186
-RSA_CRT_PRIV, BLIND, VERIFY     32     723,546    2,263    2,210
+MODEXP_SEC, memory, 100 bits    2      5,218      111      100
+MODEXP_SEC, EXP slot            2      6,198      139      128
+MODEXP_SEC, EXP slot, BLIND     2      8,533      204      192
+RSA_CRT_PRIV                    2      7,609      159      128
+RSA_CRT_PRIV, BLIND, VERIFY     2      12,376     331      290
+RSA_CRT_PRIV                    16     123,744    1,064    1,024
+RSA_CRT_PRIV, BLIND, VERIFY     16     150,297    1,236    1,186
+RSA_CRT_PRIV, BLIND, VERIFY     32     685,237    2,263    2,210
 ==============================  =====  =========  =======  =======
 
-The RSA figures are for e = 65537.
+The RSA figures are for e = 65537. The RSA-2048 job leaves 64,763 cycles of
+the 750,000-cycle target for the host's part (descriptor, operand load and
+store at 100-cycle memory latency, the 1,024-cycle sweep and the record),
+which this unit test does not include.
 
 Known limits
 ------------
 
-- The secret files do not run against the real units yet. The add/inv unit
-  of this build has no ``AI_ADDP`` and does not read select 6 as zero, and
-  the pair does not drive ``pair.clearing``.
 - The RSA-2048 figure above is the sequencer's time from ``job.start`` to
-  ``job.done`` with the unit models, whose modular product takes
-  s^2 + 2s + 20 cycles against 278 for the real pair at h = 16. The
-  750,000-cycle target counts from the doorbell to the completion record at
-  the top level with 100-cycle memory, which is not measured here.
+  ``job.done``. The 750,000-cycle target counts from the doorbell to the
+  completion record at the top level with 100-cycle memory, which is not
+  measured here.
+- The cycle counts of a group repeat only at 0 percent hold-off. The
+  group check is therefore a check of the routine and the units at fixed
+  latency, not of the memory or TRNG timing.
 - A digit or ladder step is issued one cycle after the previous step is
   accepted, because the step register is loaded after the handshake.
 - mont0 counts of MODEXP_PUB follow the routine as written here. Dropping

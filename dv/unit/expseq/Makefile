@@ -9,9 +9,7 @@ SEED  ?= 3
 PUBLIC := modmul modinv modexp_pub unsupported abort random
 SECRET := modexp_sec rsa rsa_large secret_abort
 CASES  := $(PUBLIC) $(SECRET)
-# The secret files need AI_ADDP, the zero buffer and pair.clearing in the
-# real units, so real runs the public files until those land.
-REAL_CASES ?= $(PUBLIC)
+REAL_CASES ?= $(CASES)
 STALLS ?= 0 20 60
 SWEEPS ?= modexp_pub:pub_s1_e65537 modexp_pub:pub_s1_rerun_e7 modmul:modmul_s2_random \
           modinv:modinv_s2_random
@@ -101,10 +99,26 @@ real: $(RTL) $(DV)
 	  grep -q -E 'passed, 0 failed' $(BUILD)/real_$$c.log || { echo "expseq_$$c: no summary"; exit 1; }; \
 	  echo "expseq_$$c: $$(grep -E 'passed, [0-9]+ failed' $(BUILD)/real_$$c.log)"; \
 	done
+	@set -e; for c in $(SECRET); do \
+	  log=$(BUILD)/real_$$c.stall0.log; \
+	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "expseq_$$c stall=0 FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "expseq_$$c stall=0: no summary"; exit 1; }; \
+	  echo "expseq_$$c stall=0: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
+	done
 	@set -e; for sweep in $(SWEEPS); do \
 	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/real_sweep_$$name.log; \
 	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
 	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
+	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
+	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
+	done
+	@set -e; for sweep in $(SECRET_SWEEPS); do \
+	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/real_sweep_$$name.log; \
+	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
+	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \

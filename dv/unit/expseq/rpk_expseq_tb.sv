@@ -81,6 +81,7 @@ module rpk_expseq_tb;
 `ifdef RPK_REAL_UNITS
   rpk_mont_pair u_pair (
       .clk     (clk),
+      .mont_clk({clk, clk}),
       .rst_n   (rst_n),
       .ctl     (pair.pair),
       .buf_port(pair_buf.responder)
