@@ -39,5 +39,6 @@ rtl/expseq/rpk_expseq_rom.sv
 rtl/expseq/rpk_expseq_mover.sv
 rtl/expseq/rpk_expseq_check.sv
 rtl/expseq/rpk_expseq_recoder.sv
+rtl/expseq/rpk_expseq_ladder.sv
 rtl/expseq/rpk_expseq.sv
 rtl/top/rpk_top.sv
