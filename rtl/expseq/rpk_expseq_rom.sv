@@ -245,6 +245,8 @@ module rpk_expseq_rom
     160: move      (ep_spad(WorkA),   ep_spad(WorkBase),     SZ_S),
 
     // p half: n0', R^2 mod p, base mod p, R mod p
+    // The halves of the base and m_q may exceed the prime, so they enter
+    // as B, which only has to be below R. A must be below the modulus.
     161: move      (ep_key(KF_P),     ep_pair(PairSelN),     SZ_H),
     162: move      (ep_key(KF_P),     ep_ai(AiSelN),         SZ_H),
     163: ai_sized  (AI_N0,            3'd0, 3'd0, 3'd0, SZ_H),
@@ -257,8 +259,8 @@ module rpk_expseq_rom
     170: ai_wait   (),
     171: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_H),
     172: square_r2 (SZ_H),
-    173: mont0_h   (RegS,  RegR2, BSRC_Q,   RegS),
-    174: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
+    173: mont0_h   (RegR2, RegS,  BSRC_Q,   RegS),
+    174: mont0_h   (RegR2, RegC,  BSRC_Q,   RegC),
     175: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
     176: mont0_h   (RegR2, RegR2, BSRC_ONE, RegD),
     177: pair_wait (),
@@ -296,8 +298,8 @@ module rpk_expseq_rom
     205: ai_wait   (),
     206: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_H),
     207: square_r2 (SZ_H),
-    208: mont0_h   (RegS,  RegR2, BSRC_Q,   RegS),
-    209: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
+    208: mont0_h   (RegR2, RegS,  BSRC_Q,   RegS),
+    209: mont0_h   (RegR2, RegC,  BSRC_Q,   RegC),
     210: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
     211: mont0_h   (RegR2, RegR2, BSRC_ONE, RegD),
     212: pair_wait (),
@@ -351,7 +353,7 @@ module rpk_expseq_rom
     252: pair_wait (),
     253: move      (ep_spad(WorkR2P), ep_region(RegR2),      SZ_H),
     254: move      (ep_spad(WorkMQ),  ep_region(RegD),       SZ_H),
-    255: mont0_h   (RegD,  RegR2, BSRC_Q,   RegD),
+    255: mont0_h   (RegR2, RegD,  BSRC_Q,   RegD),
     256: branch    (C_NO_BLIND,       RsaSub),
     257: ai_wait   (),
     258: branch    (C_FLAG,           FailInverse),
