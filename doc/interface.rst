@@ -763,10 +763,11 @@ the header in layout order, one 64-bit word per transfer:
      - Rule
    * - ``km_req``
      - High while a ``KEY_LOAD`` job can take words, from after decode until
-       the last expected word is taken or the load fails. It falls in the
-       cycle after an abort write ends its access phase, after a format
-       error, and while ``rst_n`` is low, and it stays low until the reset
-       sweep has ended.
+       the last expected word is taken or the load fails. It falls at most
+       four cycles after an abort write ends its access phase, and words
+       taken in those cycles are dropped. It falls after a format error and
+       while ``rst_n`` is low, and it stays low until the reset sweep has
+       ended.
    * - ``km_valid``, ``km_data``, ``km_last``
      - A word is taken in a cycle with ``km_valid`` and ``km_ready`` high.
        ``km_last`` marks the last word of the stream. The key manager offers

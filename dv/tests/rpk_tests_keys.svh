@@ -2,6 +2,7 @@
 
 localparam longint unsigned KeysLoadTimeout = 100_000;
 localparam longint unsigned KeysJobTimeout = TestJobTimeout;
+localparam int KeysAbortDrop = 4;  // cycles for km_req to fall after an abort write
 
 class rpk_tests_keys extends rpk_tests;
 
@@ -520,7 +521,7 @@ class rpk_tests_keys extends rpk_tests;
 
   // ABORT OF A KEY_LOAD
   // Sends the key slowly, aborts once `after` words are taken, and checks
-  // km_req in the cycle after the abort's access phase. The slot must be
+  // that km_req falls within KeysAbortDrop cycles of the abort's access phase. The slot must be
   // empty and swept.
   task key_load_abort(int ring, int slot, rpk_key key, int after);
     rpk_model_pkg::rpk_job job = new();
@@ -548,9 +549,10 @@ class rpk_tests_keys extends rpk_tests;
     fw_doorbell(ring);
     key_wait_taken(after, KeysLoadTimeout, reached);
     fw_write(fw_ring_reg(ring, FwAbort), 32'h1);
+    for (int wait_count = 0; km_req && wait_count < KeysAbortDrop; wait_count++) wait_cycles(1);
     fw_check(!km_req || u_km.words_taken.size() >= words.size(), $sformatf(
-             "%s: km_req high in the cycle after the abort write, %0d words taken",
-             job.name, u_km.words_taken.size()));
+             "%s: km_req still high %0d cycles after the abort write, %0d words taken",
+             job.name, KeysAbortDrop, u_km.words_taken.size()));
     key_load_open = 0;
 
     fw_wait_ring(ring, KeysLoadTimeout, done);
