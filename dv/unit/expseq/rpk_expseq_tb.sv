@@ -113,11 +113,11 @@ module rpk_expseq_tb;
   // Word k of the case is offered after trng_gap cycles of trng_ready, and
   // no word is offered from index trng_stop on.
   big_t trng_pool;
-  int   trng_total = 0;
-  int   trng_index = 0;
-  int   trng_wait = 0;
-  int   trng_gap = 0;
-  int   trng_stop = -1;
+  int   trng_total;
+  int   trng_index;
+  int   trng_wait;
+  int   trng_gap;
+  int   trng_stop;
 
   assign trng_valid = rst_n && (trng_index < trng_total) && (trng_index != trng_stop) &&
       (trng_wait >= trng_gap);
@@ -478,6 +478,11 @@ module rpk_expseq_tb;
     logic  sweep;
     string reason;
 
+    trng_total = 0;
+    trng_index = 0;
+    trng_wait = 0;
+    trng_gap = 0;
+    trng_stop = -1;
     sweep = $value$plusargs("abort_sweep=%s", sweep_name);
     if (!$value$plusargs("abort_stride=%d", stride)) stride = 1;
     // Cycle counts repeat only when the models withhold nothing.

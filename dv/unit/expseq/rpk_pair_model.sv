@@ -29,7 +29,6 @@ module rpk_pair_model
   // STREAM PORT
   logic            [WordW-1:0] stream_words [$];
   longint unsigned             stream_at;
-  int                          stream_instance;
 
   // The stall rate can be changed at run time with +stall=<percent>.
   int unsigned stall_percent;
@@ -160,8 +159,7 @@ module rpk_pair_model
     latency = 22 + (lb - 1) * ((la > 6) ? la : 6) + la + lb;
     if (step.mont0.dst == DstStream) begin
       for (int i = 0; i < la + lb; i++) stream_words.push_back(product[i*WordW+:WordW]);
-      stream_at = cycle + longint'(latency - la - lb);
-      stream_instance = 0;
+      stream_at = cycle + longint'(latency) - longint'(la) - longint'(lb);
     end else begin
       for (int i = 0; i < la + lb; i++) region[step.mont0.dst[1:0]][i] = product[i*WordW+:WordW];
       done_at[0].push_back(cycle + longint'(latency));
@@ -253,7 +251,7 @@ module rpk_pair_model
       if (accept_wait > 0) accept_wait--;
       if (ctl.stream_valid && ctl.stream_ready) begin
         void'(stream_words.pop_front());
-        if (stream_words.size() == 0) done_now[stream_instance] = 1'b1;
+        if (stream_words.size() == 0) done_now[0] = 1'b1;
       end
       if (ctl.step_valid && ready_q) accept(ctl.step);
 
