@@ -119,6 +119,11 @@ module rpk_addinv_checker
   else $error("addinv ADDP sum or carry wrong");
 
   // COMMAND HANDSHAKE
+  // The zero select is a legal operand of the word-serial ops.
+  function automatic logic operand_legal(input logic [2:0] sel);
+    return sel < 3'(NumBufs) || sel == rpk_addinv_pkg::SelZero;
+  endfunction
+
   function automatic logic command_legal(input ai_cmd_t c);
     logic sized;
     logic value_dst;
@@ -126,8 +131,8 @@ module rpk_addinv_checker
     value_dst = c.dst < 3'(NumBufs) && c.dst != AiSelN;
     unique case (c.op)
       AI_ADD, AI_SUB, AI_ADDP:
-      return sized && value_dst && c.a < 3'(NumBufs) && c.b < 3'(NumBufs);
-      AI_CMP: return sized && c.a < 3'(NumBufs) && c.b < 3'(NumBufs);
+      return sized && value_dst && operand_legal(c.a) && operand_legal(c.b);
+      AI_CMP: return sized && operand_legal(c.a) && operand_legal(c.b);
       AI_R2: return sized && value_dst;
       AI_INV: return sized && value_dst && c.a < 3'(NumBufs) && c.a != AiSelN && c.dst != c.a;
       AI_N0, AI_CLEAR: return 1'b1;
