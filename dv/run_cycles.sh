@@ -57,4 +57,49 @@ else
   echo "$density" | awk '{ s += $1 * $2; n += $2 } END { printf "  mean products1/m = %.4f over %d jobs (%s)\n", s / n, n, (s / n <= 0.36) ? "met" : "MISSED" }'
 fi
 
+echo
+echo "RSA-2048 CRT, BLIND and VERIFY, 100-cycle read latency (target <= 750,000 cycles from doorbell to record)"
+"$bin" +T=rsa2048_cycles +BITS=2048 +SEED=241 > "$out/rsa2048_cycles.log" 2>&1
+line=$(grep '^RSA2048_CYCLES' "$out/rsa2048_cycles.log")
+if [ -z "$line" ] || ! grep -q '^TEST rsa2048_cycles SEED=241 PASS' "$out/rsa2048_cycles.log"; then
+  echo "  test failed${line:+: $line}"; fail=1
+else
+  echo "$line" | sed -E 's/.*doorbell_to_record=([0-9]+) record=([0-9]+) target=([0-9]+) (.*)/\1 \2 \3 \4/' \
+    | { read -r doorbell record target verdict
+        printf '  doorbell to record AW %10s   record count %10s   target %10s   %s\n' \
+          "$doorbell" "$record" "$target" "$verdict"; }
+fi
+
+# CONSTANT TIME
+# Each shard checks its own jobs. Here the shards must agree with each other.
+echo
+echo "Constant time, fixed memory latency, TRNG never starves: one figure per shard"
+printf '  %-13s %5s %6s %5s %10s %8s %8s %10s\n' op bits shard jobs cycles p0 p1 doorbell
+ct_runs=""
+for seed in 248 249 250 251 252 253 254 255; do ct_runs="$ct_runs 1024:$seed"; done
+for seed in 256 257 258 259; do ct_runs="$ct_runs 512:$seed"; done
+printf '%s\n' $ct_runs | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c '
+  bits=${1%%:*}; seed=${1##*:}
+  "$2" +T=constant_time +BITS=$bits +SEED=$seed > "$3/constant_time_${bits}_$seed.log" 2>&1' _ {} "$bin" "$out"
+for bits in 1024 512; do
+  lines=""
+  for log in "$out"/constant_time_${bits}_*.log; do
+    seed=${log##*_}; seed=${seed%.log}
+    grep -q "^TEST constant_time SEED=$seed PASS" "$log" || { echo "  shard seed $seed at $bits bits failed"; fail=1; }
+    lines="$lines$(grep '^CONSTANT_TIME' "$log")"$'\n'
+  done
+  echo -n "$lines" | sed -E 's/CONSTANT_TIME op=([^ ]+) bits=([0-9]+) shard=([0-9]+) jobs=([0-9]+) cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4 \5 \6 \7 \8/' \
+    | sort -k3n | awk '{ printf "  %-13s %5s %6s %5s %10s %8s %8s %10s\n", $1, $2, $3, $4, $5, $6, $7, $8 }'
+  shards=$(echo -n "$lines" | grep -c '^CONSTANT_TIME')
+  figures=$(echo -n "$lines" | sed -E 's/.*cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4/' | sort -u | grep -c .)
+  expected=$([ "$bits" = 1024 ] && echo 8 || echo 4)
+  if [ "$shards" != "$expected" ]; then
+    echo "  $bits bits: $shards of $expected shards reported"; fail=1
+  elif [ "$figures" != 1 ]; then
+    echo "  $bits bits: the shards differ"; fail=1
+  else
+    echo "  $bits bits: every shard gives the same figures"
+  fi
+done
+
 exit $fail

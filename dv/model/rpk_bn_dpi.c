@@ -149,6 +149,58 @@ const char *rpk_bn_mod_exp(const char *a, const char *e, const char *n) {
   return hex;
 }
 
+const char *rpk_bn_mod(const char *a, const char *n) {
+  BIGNUM *x = from_hex(a);
+  BIGNUM *m = from_hex(n);
+  BIGNUM *r = BN_new();
+  BN_nnmod(r, x, m, context());
+  const char *hex = to_hex(r);
+  BN_free(x);
+  BN_free(m);
+  BN_free(r);
+  return hex;
+}
+
+// Garner recombination from the slot's own CRT values, so a key with a wrong
+// dp or dq gives the wrong result the engine would compute.
+const char *rpk_bn_crt(const char *m, const char *p, const char *q, const char *dp,
+                       const char *dq, const char *qinv) {
+  BIGNUM *x = from_hex(m);
+  BIGNUM *bp = from_hex(p);
+  BIGNUM *bq = from_hex(q);
+  BIGNUM *bdp = from_hex(dp);
+  BIGNUM *bdq = from_hex(dq);
+  BIGNUM *bqinv = from_hex(qinv);
+  BIGNUM *mp = BN_new();
+  BIGNUM *mq = BN_new();
+  BIGNUM *mq_p = BN_new();
+  BIGNUM *h = BN_new();
+  BIGNUM *r = BN_new();
+  BN_CTX *ctx = context();
+
+  BN_mod_exp(mp, x, bdp, bp, ctx);
+  BN_mod_exp(mq, x, bdq, bq, ctx);
+  BN_nnmod(mq_p, mq, bp, ctx);
+  BN_mod_sub(h, mp, mq_p, bp, ctx);
+  BN_mod_mul(h, h, bqinv, bp, ctx);
+  BN_mul(r, bq, h, ctx);
+  BN_add(r, r, mq);
+  const char *hex = to_hex(r);
+
+  BN_free(x);
+  BN_free(bp);
+  BN_free(bq);
+  BN_free(bdp);
+  BN_free(bdq);
+  BN_free(bqinv);
+  BN_free(mp);
+  BN_free(mq);
+  BN_free(mq_p);
+  BN_free(h);
+  BN_free(r);
+  return hex;
+}
+
 const char *rpk_bn_gcd(const char *a, const char *b) {
   BIGNUM *x = from_hex(a);
   BIGNUM *y = from_hex(b);

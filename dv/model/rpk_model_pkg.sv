@@ -34,6 +34,18 @@ package rpk_model_pkg;
     input string a,
     input string n
   );
+  import "DPI-C" function string rpk_bn_mod(
+    input string a,
+    input string n
+  );
+  import "DPI-C" function string rpk_bn_crt(
+    input string m,
+    input string p,
+    input string q,
+    input string dp,
+    input string dq,
+    input string qinv
+  );
   import "DPI-C" function int rpk_bn_naf_weight(input string e);
   import "DPI-C" function int rpk_bn_naf_rerun(
     input string base,
@@ -181,6 +193,8 @@ package rpk_model_pkg;
     int unsigned       products1;
     int                naf_weight;
     bit                rerun;
+    int                trng_words;  // words a BLIND job takes
+    int unsigned       ladder_products;  // least products per multiplier, 0 if no ladder
 
     function new();
       status = 8'(ST_OK);
@@ -192,6 +206,41 @@ package rpk_model_pkg;
       products1 = 0;
       naf_weight = 0;
       rerun = 0;
+      trng_words = 0;
+      ladder_products = 0;
+    endfunction
+  endclass
+
+  // KEY SLOTS AS LOADED
+  // Values are hex text. An EXP slot keeps its modulus in n and its exponent
+  // in e.
+  class rpk_slot;
+    key_type_e kind;
+    int        bits;
+    int        words;
+    bit        prime;
+    int        ebits;
+    string     n;
+    string     e;
+    string     p;
+    string     q;
+    string     dp;
+    string     dq;
+    string     qinv;
+
+    function new();
+      kind = KEY_NONE;
+      bits = 0;
+      words = 0;
+      prime = 0;
+      ebits = 0;
+      n = "0";
+      e = "0";
+      p = "0";
+      q = "0";
+      dp = "0";
+      dq = "0";
+      qinv = "0";
     endfunction
   endclass
 
@@ -210,43 +259,144 @@ package rpk_model_pkg;
       return last > 65'h0_0000_00ff_ffff_ffff;
     endfunction
 
+    static rpk_slot slots[NumSlots];
+
+    static function void slot_empty(int slot);
+      slots[slot] = new();
+    endfunction
+
+    static function void slot_empty_all();
+      for (int i = 0; i < NumSlots; i++) slots[i] = new();
+    endfunction
+
+    static function rpk_slot slot_get(int slot);
+      if (slots[slot] == null) slots[slot] = new();
+      return slots[slot];
+    endfunction
+
+    // Called once a KEY_LOAD record says OK
+    static function void slot_fill_rsa(int slot, int bits, string n, string e, string p, string q,
+                                       string dp, string dq, string qinv);
+      rpk_slot k = new();
+      k.kind = KEY_RSA;
+      k.bits = bits;
+      k.words = int'(ceil_div(bits, 64));
+      k.ebits = rpk_bn_num_bits(e);
+      k.n = n;
+      k.e = e;
+      k.p = p;
+      k.q = q;
+      k.dp = dp;
+      k.dq = dq;
+      k.qinv = qinv;
+      slots[slot] = k;
+    endfunction
+
+    static function void slot_fill_exp(int slot, int bits, bit prime, string modulus,
+                                       string exponent);
+      rpk_slot k = new();
+      k.kind = KEY_EXP;
+      k.bits = bits;
+      k.words = int'(ceil_div(bits, 64));
+      k.prime = prime;
+      k.n = modulus;
+      k.e = exponent;
+      slots[slot] = k;
+    endfunction
+
     static function logic [7:0] decode(rpk_desc d, bit secure);
       logic [7:0] op = d.opcode;
       bit slot_exp = d.flags[FlagSlotExp];
+      bit blind = d.flags[FlagBlind];
+      bit uses_slot;
+      bit memory_exp;
       int unsigned s;
       int unsigned max_len;
+      rpk_slot k;
 
       if (!(op inside {[8'h01 : 8'h07]})) return 8'(ST_BAD_OPCODE);
       if (d.flags[7:6] != 0) return 8'(ST_BAD_FLAGS);
+      if (op == 8'(OP_MODEXP_SEC) && blind && !slot_exp) return 8'(ST_BAD_FLAGS);
 
       if (!secure && (op == 8'(OP_KEY_LOAD) || op == 8'(OP_ZEROIZE) ||
                       op == 8'(OP_RSA_CRT_PRIV) || (op == 8'(OP_MODEXP_SEC) && slot_exp)))
         return 8'(ST_PRIVILEGE);
 
-      // Every slot is empty in this build
-      if (op == 8'(OP_RSA_CRT_PRIV) || (op == 8'(OP_MODEXP_SEC) && slot_exp))
-        return 8'(ST_SLOT_EMPTY);
-      if (op == 8'(OP_MODEXP_SEC) || op == 8'(OP_KEY_LOAD) || op == 8'(OP_ZEROIZE))
-        return 8'(ST_UNSUPPORTED);
+      // Slot state
+      s = ceil_div(d.bits, 64);
+      uses_slot = op == 8'(OP_RSA_CRT_PRIV) || (op == 8'(OP_MODEXP_SEC) && slot_exp);
+      if (uses_slot) begin
+        k = slot_get(int'(d.slot));
+        if (k.kind == KEY_NONE) return 8'(ST_SLOT_EMPTY);
+        if (op == 8'(OP_RSA_CRT_PRIV) && k.kind != KEY_RSA) return 8'(ST_SLOT_MISMATCH);
+        if (op == 8'(OP_MODEXP_SEC) && k.kind != KEY_EXP) return 8'(ST_SLOT_MISMATCH);
+        if (int'(s) != k.words) return 8'(ST_SLOT_MISMATCH);
+        if (op == 8'(OP_MODEXP_SEC) && blind && !k.prime) return 8'(ST_SLOT_MISMATCH);
+      end
+
+      if (op == 8'(OP_ZEROIZE)) return 8'(ST_OK);
+      if (op == 8'(OP_KEY_LOAD)) begin
+        if (!d.flags[FlagKeyExp] && (d.bits < 128 || d.bits > 4096)) return 8'(ST_BAD_SIZE);
+        if (d.bits < 2 || d.bits > 4096) return 8'(ST_BAD_SIZE);
+        return 8'(ST_OK);
+      end
 
       // Sizes
+      memory_exp = op == 8'(OP_MODEXP_PUB) || (op == 8'(OP_MODEXP_SEC) && !slot_exp);
       if (d.bits < 2 || d.bits > 4096) return 8'(ST_BAD_SIZE);
-      s = ceil_div(d.bits, 64);
       max_len = 8 * s;
-      if (op == 8'(OP_MODEXP_PUB) && (d.ebits < 1 || d.ebits > 4096)) return 8'(ST_BAD_SIZE);
+      if (memory_exp && (d.ebits < 1 || d.ebits > 4096)) return 8'(ST_BAD_SIZE);
+      if (op == 8'(OP_MODEXP_SEC) && slot_exp && d.ebits != 0) return 8'(ST_BAD_SIZE);
       if (d.len_a > max_len) return 8'(ST_BAD_SIZE);
       if (op == 8'(OP_MODMUL) && d.len_b > max_len) return 8'(ST_BAD_SIZE);
-      if (op == 8'(OP_MODEXP_PUB) && d.len_b > 8 * ceil_div(d.ebits, 64)) return 8'(ST_BAD_SIZE);
-      if (d.len_n < 1 || d.len_n > max_len) return 8'(ST_BAD_SIZE);
+      if (memory_exp && d.len_b > 8 * ceil_div(d.ebits, 64)) return 8'(ST_BAD_SIZE);
+      if (!uses_slot && (d.len_n < 1 || d.len_n > max_len)) return 8'(ST_BAD_SIZE);
       if (d.len_out < ceil_div(d.bits, 8) || d.len_out > max_len) return 8'(ST_BAD_SIZE);
 
       // Addresses
       if (address_bad(d.addr_a, d.len_a)) return 8'(ST_BAD_ADDRESS);
-      if (op != 8'(OP_MODINV) && address_bad(d.addr_b, d.len_b)) return 8'(ST_BAD_ADDRESS);
-      if (address_bad(d.addr_n, d.len_n)) return 8'(ST_BAD_ADDRESS);
+      if (!uses_slot && op != 8'(OP_MODINV) && address_bad(d.addr_b, d.len_b))
+        return 8'(ST_BAD_ADDRESS);
+      if (!uses_slot && address_bad(d.addr_n, d.len_n)) return 8'(ST_BAD_ADDRESS);
       if (address_bad(d.addr_out, d.len_out)) return 8'(ST_BAD_ADDRESS);
 
       return 8'(ST_OK);
+    endfunction
+
+    // Status and result of a job that names a slot. Product counts are not
+    // predicted, only their lower bound from the ladder length.
+    static function void predict_slot(rpk_desc d, string a_hex, rpk_prediction x);
+      rpk_slot k = slot_get(int'(d.slot));
+      bit blind = d.flags[FlagBlind];
+      int h = (k.words + 1) / 2;
+      int steps;
+      string check_hex;
+
+      if (rpk_bn_cmp(a_hex, k.n) >= 0) begin
+        x.status = 8'(ST_OPERAND_RANGE);
+        x.products_known  = 1;
+        x.products1_known = 1;
+        return;
+      end
+
+      if (d.opcode == 8'(OP_MODEXP_SEC)) begin
+        x.result_hex = rpk_bn_mod_exp(a_hex, k.e, k.n);
+        x.trng_words = blind ? 1 : 0;
+        x.ladder_products = 64 * (blind ? k.words + 1 : k.words);
+        return;
+      end
+
+      // Exponent blinding adds a multiple of p - 1 and q - 1, which leaves
+      // the result unchanged, and base blinding cancels when the halves are
+      // consistent.
+      x.result_hex = rpk_bn_crt(a_hex, k.p, k.q, k.dp, k.dq, k.qinv);
+      x.trng_words = blind ? k.words + 1 : 0;
+      steps = 64 * (blind ? h + 1 : h);
+      x.ladder_products = 2 * steps;
+      if (d.flags[FlagVerify]) begin
+        check_hex = rpk_bn_mod_exp(x.result_hex, k.e, k.n);
+        if (rpk_bn_cmp(check_hex, a_hex) != 0) x.status = 8'(ST_VERIFY_FAULT);
+      end
     endfunction
 
     // Operand bytes are the big-endian strings the descriptor points at
@@ -261,11 +411,24 @@ package rpk_model_pkg;
         x.products1_known = 1;
         return x;
       end
+      if (d.opcode == 8'(OP_KEY_LOAD) || d.opcode == 8'(OP_ZEROIZE)) begin
+        x.products_known  = 1;
+        x.products1_known = 1;
+        return x;
+      end
       x.reads_operands = 1;
 
       a_hex = bytes_to_hex(a);
       b_hex = bytes_to_hex(b);
       n_hex = bytes_to_hex(n);
+
+      if (d.opcode == 8'(OP_RSA_CRT_PRIV) ||
+          (d.opcode == 8'(OP_MODEXP_SEC) && d.flags[FlagSlotExp])) begin
+        predict_slot(d, a_hex, x);
+        if (x.status == 8'(ST_OK) && !hex_to_bytes(x.result_hex, int'(d.len_out), x.out))
+          $fatal(1, "model result %s does not fit %0d bytes", x.result_hex, d.len_out);
+        return x;
+      end
 
       // Operand checks
       if (!rpk_bn_is_odd(n_hex)) x.status = 8'(ST_EVEN_MODULUS);
@@ -288,6 +451,11 @@ package rpk_model_pkg;
           x.rerun = rpk_bn_naf_rerun(a_hex, e_hex, n_hex) != 0;
           x.products1 = x.naf_weight + (x.rerun ? rpk_bn_popcount(e_hex) : 0);
           x.products1_known = 1;
+        end
+        8'(OP_MODEXP_SEC): begin
+          e_hex = rpk_bn_mask_bits(b_hex, int'(d.ebits));
+          x.result_hex = rpk_bn_mod_exp(a_hex, e_hex, n_hex);
+          x.ladder_products = d.ebits;
         end
         8'(OP_MODINV): begin
           if (rpk_bn_cmp(rpk_bn_gcd(a_hex, n_hex), "1") != 0) begin

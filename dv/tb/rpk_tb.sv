@@ -408,6 +408,7 @@ module rpk_tb;
   `include "rpk_fw.svh"
   `include "rpk_tests.svh"
   `include "rpk_tests_keys.svh"
+  `include "rpk_tests_secret.svh"
 
   // VERDICT
   task automatic finish_test();
