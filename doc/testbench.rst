@@ -274,6 +274,27 @@ Note that in this build the block holds ``qacceptn`` high and ``qdeny`` low
 (Ruacana-PKE interface, section Ports), so every ``request`` call ends in that
 timeout error.
 
+Secret-path tests
+-----------------
+
+``rpk_tests_secret.svh`` holds class ``rpk_tests_secret``, derived from the
+key helpers' class ``rpk_tests_keys``, and its dispatch task
+``run_test_secret``. The tests load keys with ``key_load`` and then record
+the slot in the reference model (``slot_fill_rsa`` or ``slot_fill_exp``),
+so that decode and prediction of later jobs see it. A slot that already
+holds the wanted key is reused.
+
+``sec_run`` posts one job, rings the doorbell and waits for it alone, which
+ties the TRNG log and the AXI logs to that job. It returns the record and
+the doorbell-to-record figure, and a ring timeout ends the test. The figure
+runs from the doorbell's APB access phase, as seen by the race monitor of
+``rpk_tests``, to the record's AW handshake in the memory log. Both use the
+memory log's cycle numbering.
+
+The TRNG model's ``set_starve`` and ``set_rate`` drive the starvation cases.
+Because the model keeps an offered word valid until it is taken, a job that
+starts while a word is on the port takes that word before it starves.
+
 Protocol checkers
 -----------------
 

@@ -39,10 +39,11 @@ Where the specification leaves a prediction open, the model makes the
 following choices. A test that disagrees with one of them points at the
 specification as much as at the design.
 
-* ``KEY_LOAD`` and ``ZEROIZE`` on a secure ring give ``UNSUPPORTED``. They
-  name a slot, but the ``SLOT_EMPTY`` check is read as applying only to
-  opcodes that read a key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with
-  ``SLOT_EXP``).
+* ``KEY_LOAD`` and ``ZEROIZE`` name a slot, but the ``SLOT_EMPTY`` and
+  ``SLOT_MISMATCH`` checks are read as applying only to opcodes that read a
+  key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``). The model
+  gives these two opcodes their decode status only. ``KEY_FORMAT`` and the
+  slot contents come from the test.
 * Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
   table also names flags that an opcode does not allow, but no such rule is
   given for the opcodes of this build.
@@ -55,6 +56,39 @@ specification as much as at the design.
 * The record's ``cycles`` field must be nonzero and no larger than the
   cycles the testbench saw between the doorbell write and the consumer
   index update.
+
+Secret jobs in the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps a table of the eight slots. A test fills an entry after a
+``KEY_LOAD`` record says ``OK`` (type, s, prime flag, bit length of e and the
+key values), and the decode checks read that table in the order of the
+decode table. Predictions for the secret opcodes are:
+
+* ``MODEXP_SEC`` with the exponent in memory gives base^e mod N, e being the
+  low ``ebits`` bits of B, after the same modulus and range checks as
+  ``MODEXP_PUB``.
+* ``MODEXP_SEC`` with ``SLOT_EXP`` gives base^x mod N for the slot's
+  modulus and exponent. ``BLIND`` does not change the result, because the
+  slot is prime and x + r(N - 1) is x modulo the group order. 0^0 is 1.
+* ``RSA_CRT_PRIV`` is computed from the slot's own p, q, dp, dq and qinv by
+  Garner's formula, not as m^d mod n, so a key with a wrong dp gives the
+  wrong result the engine would write. With ``VERIFY`` the model raises that
+  result to e and gives ``VERIFY_FAULT`` when it is not m.
+* ``BLIND`` on ``RSA_CRT_PRIV`` cancels for a consistent key. For a key
+  with a wrong dp the written result depends on the blinding factor, which
+  the model does not know, so the tests do not run that key with ``BLIND``
+  and without ``VERIFY``. With ``VERIFY`` the fault is predicted from the
+  unblinded result. This holds unless m is 0 modulo p, which the tests
+  avoid.
+* The number of TRNG words is 1 for ``MODEXP_SEC`` with ``BLIND``, s + 1 for
+  ``RSA_CRT_PRIV`` with ``BLIND`` and 0 otherwise. A job ended by an operand
+  check takes none, because the checks run before any computation.
+* Product counts of the secret opcodes are not in the specification. The
+  model gives only a lower bound, one product per ladder step on each
+  multiplier: ``ebits`` or 64s (64(s + 1) with ``BLIND``) for
+  ``MODEXP_SEC``, and twice 64h (64(h + 1) with ``BLIND``) for
+  ``RSA_CRT_PRIV``.
 
 Firmware helpers
 ----------------
@@ -259,6 +293,120 @@ signed-digit weight.
    * - ``naf_density``, seed 46
      - 500
      - 0.3332
+
+Secret exponentiation and RSA tests
+-----------------------------------
+
+These tests live in ``rpk_tests_secret.svh`` (class ``rpk_tests_secret``,
+derived from the key helpers' class). Keys come from the key files and from
+``dv/tests/gen_secret_cases.py``, which also writes the ``MODEXP_SEC``
+memory-exponent cases and Python ``pow`` results for corner messages on the
+RSA keys. Each job runs alone on its ring, so the checks below can be tied
+to it:
+
+* the record and the output against the model, as for every job;
+* the number of TRNG words the job took;
+* no strobed AXI write byte in the output area unless the status is ``OK``;
+* on ``OK``, both product counts at least the ladder bound of the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Test
+     - Runs in ``make test``
+     - What it checks
+   * - ``rsa_crt_priv``
+     - BITS 128, 192, 576, 1024, 2048 (two seeds, one of them 4), 3072 and
+       4096 (two seeds)
+     - Every combination of ``BLIND`` and ``VERIFY``, with keys rotating
+       over the file's keys of that size, so ``VERIFY`` meets e = 3 and
+       e = 65537 at 1,024 and 2,048 bits. Messages are random below n, 0, 1,
+       n - 1, a multiple of p and a multiple of q. All six run per
+       combination up to 1,024 bits, two at 2,048 and one above, chosen by
+       seed. At 4,096 bits each seed runs two of the four combinations.
+       m = n and m of 8s bytes of 0xFF give ``OPERAND_RANGE``. The wrong-dp
+       key of that size gives ``VERIFY_FAULT`` with ``VERIFY`` (with and
+       without ``BLIND``) and no AXI write to the output, and without any
+       flag the wrong result, which is written. At 1,024 bits a key with
+       e = d = dp = dq = 1 runs under every combination, and one with
+       dp = dq = 0 without flags. Before any job, the model's CRT result for
+       the corner messages of ``secret_crt.txt`` must equal Python ``pow``.
+   * - ``modexp_sec``
+     - BITS 2, 61, 64, 65, 128, 190, 300, 512, 1000, 1024, 2048, 3072,
+       4000 and 4096
+     - Memory exponents on a non-secure ring from ``secret_modexp.txt``:
+       ``ebits`` of 1, 2, 63, 64 and 65 (plus 130 and ``bits`` up to
+       s = 16) with exponent bytes above ``ebits`` that must be ignored,
+       exponent 0 and 1, base 0, 1 and N - 1, 0^0, base equal to N and all
+       ones, even and short moduli. ``BLIND`` without ``SLOT_EXP`` gives
+       ``BAD_FLAGS``. Up to 2,048 bits every EXP key of the size runs with
+       base random, 0, 1 and N - 1 (random only above s = 16), base N, and
+       ``BLIND`` on a slot not marked prime (``SLOT_MISMATCH``).
+   * - ``modexp_sec_blind``
+     - BITS 61, 64, 128, 190, 256, 512, 1024, 2048, 3072 and 4096
+     - ``BLIND`` on prime EXP slots. Up to s = 16 every prime key of the
+       size runs with base random, 0, 1 and N - 1, and at 61, 190 and 512
+       bits the exponents are random, 0 and 1, which covers 0^0 = 1. Above
+       s = 16 one FFDHE key picked by seed runs with a random base.
+   * - ``trng``
+     - seed 240
+     - ``ENTROPY_TIMEOUT`` reads 0 after reset, can be read by a non-secure
+       access and written only by a secure one. Words per job for each
+       opcode with and without ``BLIND``. A starvation of 3,000 cycles in
+       the middle of the RSA-1024 blinding fill, with no timeout and with a
+       timeout of 20,000, and one during the ``MODEXP_SEC`` fill: each job
+       completes with the right result. With a timeout of 500 and a starved
+       source an RSA job and then a ``MODEXP_SEC`` job end with
+       ``ENTROPY_TIMEOUT`` and no output write, the RSA record with a count
+       of at least 500 and the ``MODEXP_SEC`` job with no word taken. Then a job after the source recovers, and one with a source that
+       offers a word on 3% of cycles.
+   * - ``rsa2048_cycles``
+     - seed 241
+     - One RSA-2048 ``BLIND|VERIFY`` job, e = 65537, at a fixed 100-cycle
+       read latency. The testbench counts from the cycle of the doorbell's
+       APB access phase to the handshake of the record's AW, prints it
+       beside the record's own count (which starts later, at the descriptor
+       fetch request) and fails above 750,000 cycles.
+   * - ``constant_time``
+     - BITS 1024, seeds 248 to 255, and BITS 512, seeds 256 to 259
+     - At a fixed 20-cycle read latency with a TRNG that never starves.
+       At 1,024 bits the 200 keys of ``keys_ct1024.txt`` run
+       ``RSA_CRT_PRIV`` with ``BLIND|VERIFY`` and random messages, 25 keys
+       per seed. At 512 bits ``MODEXP_SEC`` runs on 200 random EXP keys and
+       bases made by the testbench, 50 per seed. Within a run every job must
+       give the first job's record cycles, both product counts and
+       doorbell-to-record figure.
+
+``MODEXP_SEC`` is measured at 512 bits because its halves then have s = 8,
+the word count of the RSA-1024 halves, so both runs time the same product
+length. A 64s-step ladder at 512 bits should take about 55,000 cycles (512 steps of
+a 107-cycle product), so 200 jobs fit four runs of well under two minutes. The equality itself does not depend
+on the size, since the specification fixes the count from the descriptor.
+
+``make test`` checks the equality inside each run. ``make cycles`` runs the
+twelve ``constant_time`` shards and ``rsa2048_cycles`` again and also
+requires that every shard of one size prints the same figures.
+
+Gaps in the secret-path tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Every line of these tests is listed as a known issue, because the RTL in
+  this build returns ``UNSUPPORTED`` for ``KEY_LOAD``, ``MODEXP_SEC`` and
+  ``RSA_CRT_PRIV``. They were compiled and run to that failure only, so no
+  figure of this section has been measured.
+* A ``MODEXP_SEC`` slot ladder has 64s steps. Without ``BLIND`` it is run
+  on EXP keys up to 2,048 bits only, and at 3,072 and 4,096 bits only with
+  ``BLIND`` on one FFDHE key, which alone takes about 7 and 17 million
+  cycles. The 4,096-bit ``modexp_sec_blind`` run is therefore the longest
+  single test of the list.
+* ``BLIND`` on an RSA half whose exponent is 0 is not run. The interface
+  note gives 0^0 = 1 only for ``MODEXP_SEC``.
+* The order in which the s + 1 TRNG words of an RSA job are used is not in
+  the specification, so the tests count words but do not predict results
+  that depend on them.
+* Cross-shard equality of the constant-time figures is checked by
+  ``make cycles`` only, not by ``make test``.
 
 Cover points
 ------------
