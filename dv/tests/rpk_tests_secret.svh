@@ -276,8 +276,9 @@ class rpk_tests_secret extends rpk_tests_keys;
         rpk_model_pkg::rpk_job job;
         string kind = (per_combo == kinds.size()) ? kinds[j] :
             (j == 0 && per_combo > 1) ? "random" : kinds[(tb_seed + c + j) % kinds.size()];
-        // VERIFY alternates between e = 3 and e = 65537 where both exist
-        key = keys[(count + tb_seed) % keys.size()];
+        // The key shifts with the combination, so every key meets every
+        // message kind and VERIFY meets e = 3 and e = 65537 where both exist
+        key = keys[(count + c + tb_seed) % keys.size()];
         count++;
         sec_load(0, key, slot);
         sec_message(key, kind, m);
