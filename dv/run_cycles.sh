@@ -83,9 +83,10 @@ printf '%s\n' $ct_runs | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c '
   "$2" +T=constant_time +BITS=$bits +SEED=$seed > "$3/constant_time_${bits}_$seed.log" 2>&1' _ {} "$bin" "$out"
 for bits in 1024 512; do
   lines=""
+  shard_failed=0
   for log in "$out"/constant_time_${bits}_*.log; do
     seed=${log##*_}; seed=${seed%.log}
-    grep -q "^TEST constant_time SEED=$seed PASS" "$log" || { echo "  shard seed $seed at $bits bits failed"; fail=1; }
+    grep -q "^TEST constant_time SEED=$seed PASS" "$log" || { echo "  shard seed $seed at $bits bits failed"; shard_failed=1; fail=1; }
     lines="$lines$(grep '^CONSTANT_TIME' "$log")"$'\n'
   done
   echo -n "$lines" | sed -E 's/CONSTANT_TIME op=([^ ]+) bits=([0-9]+) shard=([0-9]+) jobs=([0-9]+) cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4 \5 \6 \7 \8/' \
@@ -93,7 +94,9 @@ for bits in 1024 512; do
   shards=$(echo -n "$lines" | grep -c '^CONSTANT_TIME')
   figures=$(echo -n "$lines" | sed -E 's/.*cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4/' | sort -u | grep -c .)
   expected=$([ "$bits" = 1024 ] && echo 8 || echo 4)
-  if [ "$shards" != "$expected" ]; then
+  if [ $shard_failed = 1 ]; then
+    echo "  $bits bits: not compared, because a shard failed"
+  elif [ "$shards" != "$expected" ]; then
     echo "  $bits bits: $shards of $expected shards reported"; fail=1
   elif [ "$figures" != 1 ]; then
     echo "  $bits bits: the shards differ"; fail=1

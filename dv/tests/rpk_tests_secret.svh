@@ -275,9 +275,9 @@ class rpk_tests_secret extends rpk_tests_keys;
       for (int j = 0; j < per_combo; j++) begin
         rpk_model_pkg::rpk_job job;
         string kind = (per_combo == kinds.size()) ? kinds[j] :
-            (j == 0 && per_combo > 1) ? "random" : kinds[(tb_seed + c + j) % kinds.size()];
-        // The key shifts with the combination, so every key meets every
-        // message kind and VERIFY meets e = 3 and e = 65537 where both exist
+            (j == 0 && per_combo > 1) ? string'("random") : kinds[(tb_seed + c + j) % kinds.size()];
+        // The key shifts with the combination, so a message kind meets
+        // several keys and VERIFY meets e = 3 and e = 65537 where both exist
         key = keys[(count + c + tb_seed) % keys.size()];
         count++;
         sec_load(0, key, slot);
@@ -357,7 +357,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     if (key == null) return;
     sec_load(0, key, slot);
     for (int f = 0; f < 4; f++) begin
-      sec_message(key, (f % 2 == 0) ? "random" : "zero", m);
+      sec_message(key, (f % 2 == 0) ? string'("random") : string'("zero"), m);
       sec_run(0, sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), slot, key, m, 8'(f), $sformatf(
                               "crt_exp_1_flags%0d", f)), budget);
     end
@@ -510,12 +510,14 @@ class rpk_tests_secret extends rpk_tests_keys;
   endtask
 
   // TRNG
-  // Waits until trng_ready has been high for `cycles` cycles in a row
-  task sec_wait_starved(int cycles, longint unsigned limit, output bit seen);
+  bit sec_job_done;
+
+  // Waits until trng_ready has been high for `cycles` cycles in a row, or
+  // until the job has ended
+  task sec_wait_starved(int cycles, output bit seen);
     int run = 0;
-    longint unsigned start = cycle_now();
     seen = 0;
-    while (cycle_now() - start < limit) begin
+    while (!sec_job_done) begin
       @(posedge clk);
       run = trng_ready ? run + 1 : 0;
       if (run >= cycles) begin
@@ -525,9 +527,8 @@ class rpk_tests_secret extends rpk_tests_keys;
     end
   endtask
 
-  task sec_wait_words(int count, longint unsigned limit);
-    longint unsigned start = cycle_now();
-    while (u_trng.words_taken.size() < count && cycle_now() - start < limit) @(posedge clk);
+  task sec_wait_words(int count);
+    while (u_trng.words_taken.size() < count && !sec_job_done) @(posedge clk);
   endtask
 
   task test_trng();
@@ -581,31 +582,22 @@ class rpk_tests_secret extends rpk_tests_keys;
       fw_write(SecRegEntropyTimeout, variant == 0 ? 32'h0 : 32'd20_000);
       sec_message(rsa, "random", m);
       job = sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, 8'h03, $sformatf(
-                         "starve_rsa_%s", variant == 0 ? "no_timeout" : "timeout_20000"));
+                         "starve_rsa_%s", variant == 0 ? string'("no_timeout") : string'("timeout_20000")));
+      sec_job_done = 0;
       fork
-        sec_run(0, job, budget);
         begin
-          sec_wait_words(5, budget);
+          sec_run(0, job, budget);
+          sec_job_done = 1;
+        end
+        begin
+          sec_wait_words(5);
           u_trng.set_starve(1);
-          sec_wait_starved(3_000, budget, seen);
+          sec_wait_starved(3_000, seen);
           fw_check(seen, {job.name, ": trng_ready not held for 3,000 cycles while starved"});
           u_trng.set_starve(0);
         end
       join
     end
-    fw_write(SecRegEntropyTimeout, 32'h0);
-    sec_message(prime, "random", m);
-    job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01, "starve_sec");
-    fork
-      sec_run(0, job, budget);
-      begin
-        // The model keeps an offered word valid, so the starvation covers
-        // the wait only when it starts before that word is out
-        u_trng.set_starve(1);
-        sec_wait_starved(2_000, budget, seen);
-        u_trng.set_starve(0);
-      end
-    join
 
     // Timeout reached. The RSA job takes the word the model still holds and
     // times out on the next, which leaves the model with none for MODEXP_SEC.
@@ -622,9 +614,24 @@ class rpk_tests_secret extends rpk_tests_keys;
     fw_check(u_trng.words_taken.size() == 0, $sformatf(
              "timeout_sec: %0d TRNG words taken from a starved source", u_trng.words_taken.size()));
 
-    // Recovery, then a slow source
-    u_trng.set_starve(0);
+    // The source is still starved and holds no word, so this wait for the
+    // single MODEXP_SEC word starves until the source resumes
     fw_write(SecRegEntropyTimeout, 32'h0);
+    job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01, "starve_sec");
+    sec_job_done = 0;
+    fork
+      begin
+        sec_run(0, job, budget);
+        sec_job_done = 1;
+      end
+      begin
+        sec_wait_starved(3_000, seen);
+        fw_check(seen, {job.name, ": trng_ready not held for 3,000 cycles while starved"});
+        u_trng.set_starve(0);
+      end
+    join
+
+    // Recovery, then a slow source
     sec_run(0, sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
                             "after_timeout_sec"), budget);
     u_trng.set_rate(3);
@@ -661,7 +668,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     $display("RSA2048_CYCLES doorbell_to_record=%0d record=%0d target=%0d %s", sec_doorbell_to_aw,
              sec_record.cycles, SecCycleTarget,
              !ok ? {"not measured, status ", rpk_model_pkg::status_name(sec_record.status)} :
-             sec_doorbell_to_aw <= SecCycleTarget ? "met" : "MISSED");
+             sec_doorbell_to_aw <= SecCycleTarget ? string'("met") : string'("MISSED"));
     fw_check(ok, "rsa2048_cycles: the job did not complete OK");
     fw_check(sec_doorbell_to_aw <= SecCycleTarget, $sformatf(
              "RSA-2048 CRT took %0d cycles from doorbell to record, target %0d",
@@ -755,8 +762,9 @@ class rpk_tests_secret extends rpk_tests_keys;
     fw_check(jobs == last_key - first_key, $sformatf(
              "constant_time: %0d of %0d jobs completed OK", jobs, last_key - first_key));
     $display("CONSTANT_TIME op=%s bits=%0d shard=%0d jobs=%0d cycles=%0d p0=%0d p1=%0d doorbell=%0d %s",
-             rsa ? "RSA_CRT_PRIV" : "MODEXP_SEC", bits, shard, jobs, first[0], first[1], first[2],
-             first[3], differ == 0 ? "equal" : "DIFFER");
+             rsa ? string'("RSA_CRT_PRIV") : string'("MODEXP_SEC"), bits, shard, jobs, first[0], first[1], first[2],
+             first[3], jobs < 2 ? string'("not measured") : differ == 0 ? string'("equal") :
+             string'("DIFFER"));
     fw_finish("constant_time");
   endtask
 
