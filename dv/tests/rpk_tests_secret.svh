@@ -92,31 +92,33 @@ class rpk_tests_secret extends rpk_tests_keys;
   // multiple of q
   function void sec_message(rpk_key key, string kind, output rpk_model_pkg::byte_q_t m);
     int len = (key.bits + 7) / 8;
-    string hex;
+    string hex = "";
+    rpk_model_pkg::byte_q_t factor;
+    rpk_model_pkg::byte_q_t k;
+
     case (kind)
+      "random": begin
+        fw_random_below(key.n, len, m);
+        return;
+      end
+      "n_minus_1": begin
+        m = key.n;
+        for (int i = m.size() - 1; i >= 0; i--) begin
+          m[i] = m[i] - 8'h01;
+          if (m[i] != 8'hff) break;
+        end
+        return;
+      end
       "zero": hex = "0";
       "one": hex = "1";
-      default: hex = "";
-    endcase
-    if (kind == "n_minus_1") begin
-      m = key.n;
-      for (int i = m.size() - 1; i >= 0; i--) begin
-        m[i] = m[i] - 8'h01;
-        if (m[i] != 8'hff) break;
+      "kp", "kq": begin
+        factor = (kind == "kp") ? key.p : key.q;
+        fw_random_below((kind == "kp") ? key.q : key.p, factor.size(), k);
+        if (rpk_model_pkg::rpk_bn_cmp(sec_hex_of(k), "0") == 0) k[k.size()-1] = 8'h01;
+        hex = rpk_model_pkg::rpk_bn_mod_mul(sec_hex_of(k), sec_hex_of(factor), sec_hex_of(key.n));
       end
-      return;
-    end
-    if (kind == "kp" || kind == "kq") begin
-      rpk_model_pkg::byte_q_t factor = (kind == "kp") ? key.p : key.q;
-      rpk_model_pkg::byte_q_t k;
-      fw_random_below((kind == "kp") ? key.q : key.p, factor.size(), k);
-      if (rpk_model_pkg::rpk_bn_cmp(sec_hex_of(k), "0") == 0) k[k.size()-1] = 8'h01;
-      hex = rpk_model_pkg::rpk_bn_mod_mul(sec_hex_of(k), sec_hex_of(factor), sec_hex_of(key.n));
-    end
-    if (kind == "random") begin
-      fw_random_below(key.n, len, m);
-      return;
-    end
+      default: fw_fail({"unknown message kind ", kind});
+    endcase
     if (!rpk_model_pkg::hex_to_bytes(hex, len, m)) fw_fail({"message ", kind, " does not fit"});
   endfunction
 
@@ -235,7 +237,9 @@ class rpk_tests_secret extends rpk_tests_keys;
     fw_ring_setup(1, 2, 0);
   endtask
 
-  function longint unsigned sec_job_budget(int bits, bit blind);
+  // Ring timeout of one job: two blinded ladders of 64(s + 1) steps at the
+  // product time of the unit note, plus loads, sweeps and the check
+  function longint unsigned sec_job_budget(int bits);
     int s = test_words(bits);
     int period = (s > 11) ? s : 11;
     longint unsigned product = 64'(22 + (s - 1) * period + s);
@@ -256,7 +260,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     longint unsigned budget;
     rpk_model_pkg::byte_q_t m;
 
-    budget = sec_job_budget(bits / 2, 1) * 2;
+    budget = sec_job_budget(bits / 2) * 2;
     sec_setup(60_000_000);
     sec_python_check(bits);
     sec_select(bits, 1, -1, keys);
@@ -434,7 +438,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     rpk_model_pkg::rpk_job job;
     rpk_key keys[$];
     rpk_model_pkg::byte_q_t base;
-    longint unsigned budget = sec_job_budget(bits, 0) + 64'(4096 * 4200);
+    longint unsigned budget = sec_job_budget(bits) + 64'(4096 * 4200);
     int matched = 0;
     int slot;
 
@@ -488,7 +492,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     rpk_key keys[$];
     string kinds[$] = '{"random", "zero", "one", "n_minus_1"};
     rpk_model_pkg::byte_q_t base;
-    longint unsigned budget = sec_job_budget(bits, 1);
+    longint unsigned budget = sec_job_budget(bits);
     int slot;
 
     sec_setup(60_000_000);
@@ -537,11 +541,10 @@ class rpk_tests_secret extends rpk_tests_keys;
     rpk_key prime;
     rpk_model_pkg::byte_q_t m;
     rpk_model_pkg::rpk_job job;
-    logic [31:0] value;
     bit seen;
     int rsa_slot;
     int prime_slot;
-    longint unsigned budget = sec_job_budget(1024, 1) * 4;
+    longint unsigned budget = sec_job_budget(1024) * 4;
 
     sec_setup(40_000_000);
     sec_select(1024, 1, -1, rsa_keys);
@@ -720,7 +723,7 @@ class rpk_tests_secret extends rpk_tests_keys;
     int slot;
     int first_key;
     int last_key;
-    longint unsigned budget = sec_job_budget(rsa ? 512 : bits, 1) * 2;
+    longint unsigned budget = sec_job_budget(rsa ? 512 : bits) * 2;
 
     sec_setup(40_000_000);
     u_mem.set_fixed_latency(SecCtLatency);
