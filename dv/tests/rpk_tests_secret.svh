@@ -61,6 +61,7 @@ class rpk_tests_secret extends rpk_tests_keys;
   // Loads a key and tells the model, reusing a slot that already holds it
   task sec_load(int ring, rpk_key key, output int slot);
     logic [7:0] status;
+    logic [31:0] cons;
     foreach (sec_slot_key[i])
     if (sec_slot_key[i] == key.name) begin
       slot = i;
@@ -69,6 +70,13 @@ class rpk_tests_secret extends rpk_tests_keys;
     slot = sec_next_slot;
     sec_next_slot = (sec_next_slot + 1) % rpk_pkg::NumSlots;
     key_load(ring, slot, key, status);
+
+    // A load that never completes leaves a zero record, which reads as OK
+    fw_read(fw_ring_reg(ring, FwCons), cons);
+    if (int'(cons[9:0]) != fw_prod[ring]) begin
+      fw_fail($sformatf("KEY_LOAD of %s into slot %0d did not complete", key.name, slot));
+      finish_test();
+    end
     fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf(
              "KEY_LOAD of %s into slot %0d gave %s", key.name, slot, rpk_model_pkg::status_name(
              status)));
@@ -547,6 +555,16 @@ class rpk_tests_secret extends rpk_tests_keys;
     longint unsigned budget = sec_job_budget(1024) * 4;
 
     sec_setup(40_000_000);
+
+    // ENTROPY_TIMEOUT register
+    fw_read_expect(SecRegEntropyTimeout, 1, 0, 32'h0, '1, "ENTROPY_TIMEOUT after reset");
+    fw_write(SecRegEntropyTimeout, 32'h1234_5678);
+    fw_read_expect(SecRegEntropyTimeout, 0, 0, 32'h1234_5678, '1, "ENTROPY_TIMEOUT non-secure read");
+    fw_write_expect(SecRegEntropyTimeout, 32'h1, 0, 1, "ENTROPY_TIMEOUT non-secure write");
+    fw_read_expect(SecRegEntropyTimeout, 1, 0, 32'h1234_5678, '1,
+                   "ENTROPY_TIMEOUT after a refused write");
+    fw_write(SecRegEntropyTimeout, 32'h0);
+
     sec_select(1024, 1, -1, rsa_keys);
     fw_check(rsa_keys.size() > 0, "no RSA-1024 key in the key files");
     prime = sec_named("prime_512_random");
@@ -557,15 +575,6 @@ class rpk_tests_secret extends rpk_tests_keys;
     rsa = rsa_keys[0];
     sec_load(0, rsa, rsa_slot);
     sec_load(0, prime, prime_slot);
-
-    // ENTROPY_TIMEOUT register
-    fw_read_expect(SecRegEntropyTimeout, 1, 0, 32'h0, '1, "ENTROPY_TIMEOUT after reset");
-    fw_write(SecRegEntropyTimeout, 32'h1234_5678);
-    fw_read_expect(SecRegEntropyTimeout, 0, 0, 32'h1234_5678, '1, "ENTROPY_TIMEOUT non-secure read");
-    fw_write_expect(SecRegEntropyTimeout, 32'h1, 0, 1, "ENTROPY_TIMEOUT non-secure write");
-    fw_read_expect(SecRegEntropyTimeout, 1, 0, 32'h1234_5678, '1,
-                   "ENTROPY_TIMEOUT after a refused write");
-    fw_write(SecRegEntropyTimeout, 32'h0);
 
     // Words per job
     sec_message(rsa, "random", m);
