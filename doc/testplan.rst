@@ -384,6 +384,11 @@ length. A 64s-step ladder at 512 bits should take about 55,000 cycles (512 steps
 a 107-cycle product), so 200 jobs fit four runs of well under two minutes. The equality itself does not depend
 on the size, since the specification fixes the count from the descriptor.
 
+Note that a key with a wrong dp loads without complaint, because
+``KEY_LOAD`` checks only n, p and q. Without ``VERIFY`` such a key gives a
+wrong result, which is written to the output with status ``OK``. Only
+``VERIFY`` catches it.
+
 ``make test`` checks the equality inside each run. ``make cycles`` runs the
 twelve ``constant_time`` shards and ``rsa2048_cycles`` again and also
 requires that every shard of one size prints the same figures.
