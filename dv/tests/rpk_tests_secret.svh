@@ -95,6 +95,15 @@ class rpk_tests_secret extends rpk_tests_keys;
     sec_slot_key[slot] = key.name;
   endtask
 
+  // The modulus is public, and a result of n - 1 repeats all its words but
+  // the lowest, so the key scoreboard must not count them
+  function void sec_exempt_modulus(rpk_key key);
+    bit [63:0] words[$];
+    void'(key_words_of(key.n, test_words(key.bits), words));
+    foreach (words[i])
+    u_key_sb.exempt(words[i], $sformatf("word %0d of the modulus of %s", i, key.name));
+  endfunction
+
   // MESSAGES
   // Message classes: random below n, 0, 1, n - 1, a multiple of p, a
   // multiple of q
@@ -110,6 +119,7 @@ class rpk_tests_secret extends rpk_tests_keys;
         return;
       end
       "n_minus_1": begin
+        sec_exempt_modulus(key);
         m = key.n;
         for (int i = m.size() - 1; i >= 0; i--) begin
           m[i] = m[i] - 8'h01;
