@@ -292,6 +292,11 @@ runs from the doorbell's APB access phase, as seen by the race monitor of
 ``rpk_tests``, to the record's AW handshake in the memory log. Both use the
 memory log's cycle numbering.
 
+A message or base of n - 1 gives a result of n - 1 (or 1), which repeats
+every word of the modulus but the lowest. Before such a job the tests
+exempt the key's modulus words from the key scoreboard, since the modulus
+is public.
+
 The TRNG model's ``set_starve`` and ``set_rate`` drive the starvation cases.
 Because the model keeps an offered word valid until it is taken, a job that
 starts while a word is on the port takes that word before it starves.
