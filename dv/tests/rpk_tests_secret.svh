@@ -141,18 +141,22 @@ class rpk_tests_secret extends rpk_tests_keys;
   endfunction
 
   // JOB BUILDING
+  // Operand and output at random byte offsets and a random output length,
+  // unless `fixed` asks for one layout for every job
   function rpk_model_pkg::rpk_job sec_slot_job(logic [7:0] opcode, int slot, rpk_key key,
                                                rpk_model_pkg::byte_q_t a, logic [7:0] flags,
-                                               string name);
+                                               string name, bit fixed = 0);
     rpk_model_pkg::rpk_job job = fw_job(opcode, key.bits);
     int s = test_words(key.bits);
-    int len_out = ($urandom_range(0, 1) == 1) ? 8 * s : (key.bits + 7) / 8;
+    int len_out = (!fixed && $urandom_range(0, 1) == 1) ? 8 * s : (key.bits + 7) / 8;
+    int offset_a = fixed ? 0 : $urandom_range(0, 15);
+    int offset_out = fixed ? 0 : $urandom_range(0, 15);
     rpk_model_pkg::byte_q_t none;
     none = {};
     job.name = name;
     job.desc.slot = 3'(slot);
     job.desc.flags = flags | ((opcode == 8'(rpk_pkg::OP_MODEXP_SEC)) ? 8'h04 : 8'h00);
-    fw_place(job, a, none, none, len_out, $urandom_range(0, 15), 0, 0, $urandom_range(0, 15));
+    fw_place(job, a, none, none, len_out, offset_a, 0, 0, offset_out);
     return job;
   endfunction
 
@@ -772,8 +776,9 @@ class rpk_tests_secret extends rpk_tests_keys;
       key = keys[i];
       sec_load(0, key, slot);
       sec_message(key, "random", m);
+      // Byte offsets change the number of AXI beats, so the layout is fixed
       job = sec_slot_job(rsa ? 8'(rpk_pkg::OP_RSA_CRT_PRIV) : 8'(rpk_pkg::OP_MODEXP_SEC), slot,
-                         key, m, rsa ? 8'h03 : 8'h00, $sformatf("ct_%s", key.name));
+                         key, m, rsa ? 8'h03 : 8'h00, $sformatf("ct_%s", key.name), 1);
       sec_run(0, job, budget);
       if (sec_record.status != 8'(rpk_pkg::ST_OK)) continue;
       figures = '{64'(sec_record.cycles), 64'(sec_record.products0), 64'(sec_record.products1),
