@@ -370,7 +370,10 @@ to it:
        fetch request) and fails above 750,000 cycles.
    * - ``constant_time``
      - BITS 1024, seeds 248 to 255, and BITS 512, seeds 256 to 259
-     - At a fixed 20-cycle read latency with a TRNG that never starves.
+     - At a fixed 20-cycle read latency with a TRNG that never starves,
+       and with the same operand and output offsets and lengths for every
+       job, because a different byte offset can change the number of AXI
+       beats.
        At 1,024 bits the 200 keys of ``keys_ct1024.txt`` run
        ``RSA_CRT_PRIV`` with ``BLIND|VERIFY`` and random messages, 25 keys
        per seed. At 512 bits ``MODEXP_SEC`` runs on 200 random EXP keys and
