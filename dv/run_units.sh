@@ -3,7 +3,7 @@
 set -u
 out=$1
 mkdir -p "$out/units"
-units="mont addinv dma spad host expseq"
+units="mont addinv dma spad host expseq pwr"
 
 for unit in $units; do
   ( make --no-print-directory -C "dv/unit/$unit" test > "$out/units/$unit.log" 2>&1

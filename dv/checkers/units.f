@@ -8,3 +8,4 @@ dv/checkers/rpk_mont_bind.sv
 dv/checkers/rpk_addinv_checker.sv
 dv/checkers/rpk_expseq_checker.sv
 dv/checkers/rpk_expseq_mover_checker.sv
+dv/checkers/rpk_pwr_checker.sv

@@ -1,0 +1,28 @@
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/pwr
+JOBS  ?= 2
+
+RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
+       $(ROOT)/rtl/if/rpk_pwr_if.sv \
+       $(ROOT)/rtl/wrap/rpk_sync.sv \
+       $(ROOT)/rtl/wrap/rpk_clock_gate.sv \
+       $(ROOT)/rtl/pwr/rpk_pwr.sv
+DV  := $(ROOT)/dv/checkers/rpk_pwr_checker.sv \
+       $(ROOT)/dv/unit/pwr/rpk_pwr_tb.sv
+
+.PHONY: test lint build
+
+build: $(BUILD)/obj/Vrpk_pwr_tb
+
+$(BUILD)/obj/Vrpk_pwr_tb: $(RTL) $(DV)
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+	  -x-assign unique -x-initial unique \
+	  --top-module rpk_pwr_tb -Mdir $(BUILD)/obj $(RTL) $(DV)
+
+test: $(BUILD)/obj/Vrpk_pwr_tb
+	$(BUILD)/obj/Vrpk_pwr_tb +verilator+rand+reset+2 +verilator+seed+5
+
+lint:
+	verilator --lint-only -Wall --top-module rpk_pwr_tb $(ROOT)/dv/unit/pwr/lint.vlt $(RTL) $(DV)
+	slang --top rpk_pwr_tb $(RTL) $(DV)
