@@ -96,6 +96,11 @@ module rpk_top
   rpk_buf_if addinv_buf ();
   rpk_key_if key_ctl ();
   rpk_pwr_if pwr_ctl ();
+  // The mont0 and mont1 gates drive nothing until the pair takes instance
+  // clocks of its own, and the pair runs on the operand-file clock.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumGates-1:0] unit_clk;  // gated clocks, indexed by gate_e
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // HOST INTERFACE AND SCHEDULER
   rpk_host u_host (
@@ -119,7 +124,7 @@ module rpk_top
 
   // DMA
   rpk_dma u_dma (
-      .clk          (clk),
+      .clk          (unit_clk[GATE_DMA]),
       .rst_n        (rst_n),
       .ctl          (dma_ctl.dma),
       .spad         (dma_spad.requester),
@@ -162,7 +167,7 @@ module rpk_top
 
   // SCRATCHPAD AND KEY VAULT
   rpk_spad u_spad (
-      .clk     (clk),
+      .clk     (unit_clk[GATE_SPAD]),
       .rst_n   (rst_n),
       .dma_port(dma_spad.responder),
       .seq_port(seq_spad.responder),
@@ -176,7 +181,7 @@ module rpk_top
 
   // EXPONENT SEQUENCER
   rpk_expseq u_expseq (
-      .clk       (clk),
+      .clk       (unit_clk[GATE_SEQ]),
       .rst_n     (rst_n),
       .job       (job.seq),
       .spad      (seq_spad.requester),
@@ -191,7 +196,7 @@ module rpk_top
 
   // MONTGOMERY PAIR
   rpk_mont_pair u_mont_pair (
-      .clk     (clk),
+      .clk     (unit_clk[GATE_FILE]),
       .rst_n   (rst_n),
       .ctl     (pair_ctl.pair),
       .buf_port(pair_buf.responder)
@@ -199,28 +204,51 @@ module rpk_top
 
   // ADD, SUBTRACT AND INVERSE UNIT
   rpk_addinv u_addinv (
-      .clk     (clk),
+      .clk     (unit_clk[GATE_ADDINV]),
       .rst_n   (rst_n),
       .ctl     (addinv_ctl.addinv),
       .buf_port(addinv_buf.responder)
   );
 
   // POWER CONTROL
-  // Quiescence is not supported in this build, so every Q-Channel request is
-  // denied and the block always asks to keep its clock.
-  logic qreqn_sync;
+  logic [NumGates-1:0] unit_active;
 
-  rpk_sync #(
-      .ResetValue(1'b1)
-  ) u_qreqn_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (qreqn),
-      .q    (qreqn_sync)
+  // Each unit asks for its clock while it has a request, a command or
+  // anything in flight. Pulses into a unit open its gate in the same cycle.
+  assign unit_active[GATE_DMA] = dma_ctl.cmd_valid || !dma_ctl.idle || dma_ctl.abort;
+  assign unit_active[GATE_SPAD] = sweep.req || sweep.busy || !sweep.boot_done || dma_spad.req ||
+      seq_spad.req;
+  assign unit_active[GATE_FILE] = pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
+      pair_ctl.abort || pair_buf.req || |pair_ctl.busy;
+
+  // A step that waits for the previous output pass to end opens no instance
+  // gate, so mont1 stays gated through a zero digit while the next step is
+  // already offered.
+  assign unit_active[GATE_MONT0] = pair_ctl.busy[0] || (pair_ctl.step_valid &&
+      pair_ctl.step_ready && pair_ctl.step.mont0.en) || pair_ctl.abort;
+  assign unit_active[GATE_MONT1] = pair_ctl.busy[1] || (pair_ctl.step_valid &&
+      pair_ctl.step_ready && pair_ctl.step.mont1.en) || pair_ctl.abort;
+
+  assign unit_active[GATE_ADDINV] = addinv_ctl.cmd_valid || addinv_ctl.busy ||
+      addinv_ctl.abort || addinv_buf.req;
+  assign unit_active[GATE_SEQ] = !job.idle || job.start || job.abort;
+
+  // Stand-in for the host's quiescence outputs
+  assign pwr_ctl.quiet = job.idle && dma_ctl.idle && !dma_ctl.cmd_valid && !sweep.busy &&
+      sweep.boot_done && !psel;
+  assign pwr_ctl.work = 1'b0;
+
+  rpk_pwr u_pwr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .test_en (test_en),
+      .qreqn   (qreqn),
+      .qacceptn(qacceptn),
+      .qdeny   (qdeny),
+      .qactive (qactive),
+      .pwr     (pwr_ctl.pwr),
+      .active  (unit_active),
+      .gclk    (unit_clk)
   );
-
-  assign qacceptn = 1'b1;
-  assign qdeny    = ~qreqn_sync;
-  assign qactive  = 1'b1;
 
 endmodule
