@@ -79,15 +79,17 @@ pulse.
    * - ``GATE_FILE``
      - ``u_mont_pair``
      - ``pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
-       pair_ctl.abort || pair_buf.req || |pair_ctl.busy``
+       pair_ctl.clearing || pair_ctl.abort || pair_buf.req || |pair_ctl.busy``
    * - ``GATE_MONT0``
      - none yet
      - ``pair_ctl.busy[0] || (pair_ctl.step_valid && pair_ctl.step_ready &&
-       pair_ctl.step.mont0.en) || pair_ctl.abort``
+       pair_ctl.step.mont0.en) || pair_ctl.clear || pair_ctl.clearing ||
+       pair_ctl.abort``
    * - ``GATE_MONT1``
      - none yet
      - ``pair_ctl.busy[1] || (pair_ctl.step_valid && pair_ctl.step_ready &&
-       pair_ctl.step.mont1.en) || pair_ctl.abort``
+       pair_ctl.step.mont1.en) || pair_ctl.clear || pair_ctl.clearing ||
+       pair_ctl.abort``
    * - ``GATE_ADDINV``
      - ``u_addinv``
      - ``addinv_ctl.cmd_valid || addinv_ctl.busy || addinv_ctl.abort ||
@@ -108,8 +110,9 @@ on every zero digit.
 The two instance gates drive nothing yet. Until ``rpk_mont_pair`` takes a
 clock per instance (``mont_clk``), both instances run on the operand-file
 clock, whose term includes ``busy`` of both. The key-load terms of the
-scratchpad (``key_ctl.start``, ``key_ctl.busy``) and the non-abortable clear
-of the pair (``pair_ctl.clearing``) are added when those signals are driven.
+scratchpad (``key_ctl.start``, ``key_ctl.busy``) are added when the key
+port is driven. The clear pulse opens the instance gates in its own cycle,
+and ``pair_ctl.clearing`` keeps them open for the 64 cycles of the clear.
 
 Q-Channel
 ---------

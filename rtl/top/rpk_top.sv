@@ -219,15 +219,17 @@ module rpk_top
   assign unit_active[GATE_SPAD] = sweep.req || sweep.busy || !sweep.boot_done || dma_spad.req ||
       seq_spad.req;
   assign unit_active[GATE_FILE] = pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
-      pair_ctl.abort || pair_buf.req || |pair_ctl.busy;
+      pair_ctl.clearing || pair_ctl.abort || pair_buf.req || |pair_ctl.busy;
 
   // A step that waits for the previous output pass to end opens no instance
   // gate, so mont1 stays gated through a zero digit while the next step is
   // already offered.
   assign unit_active[GATE_MONT0] = pair_ctl.busy[0] || (pair_ctl.step_valid &&
-      pair_ctl.step_ready && pair_ctl.step.mont0.en) || pair_ctl.abort;
+      pair_ctl.step_ready && pair_ctl.step.mont0.en) || pair_ctl.clear || pair_ctl.clearing ||
+      pair_ctl.abort;
   assign unit_active[GATE_MONT1] = pair_ctl.busy[1] || (pair_ctl.step_valid &&
-      pair_ctl.step_ready && pair_ctl.step.mont1.en) || pair_ctl.abort;
+      pair_ctl.step_ready && pair_ctl.step.mont1.en) || pair_ctl.clear || pair_ctl.clearing ||
+      pair_ctl.abort;
 
   assign unit_active[GATE_ADDINV] = addinv_ctl.cmd_valid || addinv_ctl.busy ||
       addinv_ctl.abort || addinv_buf.req;
