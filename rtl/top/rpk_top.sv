@@ -96,11 +96,7 @@ module rpk_top
   rpk_buf_if addinv_buf ();
   rpk_key_if key_ctl ();
   rpk_pwr_if pwr_ctl ();
-  // The mont0 and mont1 gates drive nothing until the pair takes instance
-  // clocks of its own, and the pair runs on the operand-file clock.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumGates-1:0] unit_clk;  // gated clocks, indexed by gate_e
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // HOST INTERFACE AND SCHEDULER
   rpk_host u_host (
@@ -119,7 +115,9 @@ module rpk_top
       .irq    (irq),
       .dma    (dma_ctl.host),
       .job    (job.host),
-      .sweep  (sweep.host)
+      .sweep  (sweep.host),
+      .key    (key_ctl.host),
+      .pwr    (pwr_ctl.host)
   );
 
   // DMA
@@ -197,6 +195,7 @@ module rpk_top
   // MONTGOMERY PAIR
   rpk_mont_pair u_mont_pair (
       .clk     (unit_clk[GATE_FILE]),
+      .mont_clk({unit_clk[GATE_MONT1], unit_clk[GATE_MONT0]}),
       .rst_n   (rst_n),
       .ctl     (pair_ctl.pair),
       .buf_port(pair_buf.responder)
@@ -234,11 +233,6 @@ module rpk_top
   assign unit_active[GATE_ADDINV] = addinv_ctl.cmd_valid || addinv_ctl.busy ||
       addinv_ctl.abort || addinv_buf.req;
   assign unit_active[GATE_SEQ] = !job.idle || job.start || job.abort;
-
-  // Stand-in for the host's quiescence outputs
-  assign pwr_ctl.quiet = job.idle && dma_ctl.idle && !dma_ctl.cmd_valid && !sweep.busy &&
-      sweep.boot_done && !psel;
-  assign pwr_ctl.work = 1'b0;
 
   rpk_pwr u_pwr (
       .clk     (clk),
