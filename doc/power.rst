@@ -75,18 +75,18 @@ pulse.
    * - ``GATE_SPAD``
      - ``u_spad``
      - ``sweep.req || sweep.busy || !sweep.boot_done || dma_spad.req ||
-       seq_spad.req``
+       seq_spad.req || key_ctl.start``
    * - ``GATE_FILE``
-     - ``u_mont_pair``
+     - ``u_mont_pair`` (``clk``)
      - ``pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
        pair_ctl.clearing || pair_ctl.abort || pair_buf.req || |pair_ctl.busy``
    * - ``GATE_MONT0``
-     - none yet
+     - ``u_mont_pair`` (``mont_clk[0]``)
      - ``pair_ctl.busy[0] || (pair_ctl.step_valid && pair_ctl.step_ready &&
        pair_ctl.step.mont0.en) || pair_ctl.clear || pair_ctl.clearing ||
        pair_ctl.abort``
    * - ``GATE_MONT1``
-     - none yet
+     - ``u_mont_pair`` (``mont_clk[1]``)
      - ``pair_ctl.busy[1] || (pair_ctl.step_valid && pair_ctl.step_ready &&
        pair_ctl.step.mont1.en) || pair_ctl.clear || pair_ctl.clearing ||
        pair_ctl.abort``
@@ -107,21 +107,21 @@ a whole zero-digit step of ``MODEXP_PUB`` in that case. With ``step_ready``
 in the term, the enable of ``mont1`` falls four cycles after its output pass
 on every zero digit.
 
-The two instance gates drive nothing yet. Until ``rpk_mont_pair`` takes a
-clock per instance (``mont_clk``), both instances run on the operand-file
-clock, whose term includes ``busy`` of both. The key-load terms of the
-scratchpad (``key_ctl.start``, ``key_ctl.busy``) are added when the key
-port is driven. The clear pulse opens the instance gates in its own cycle,
-and ``pair_ctl.clearing`` keeps them open for the 64 cycles of the clear.
+The instance terms are the clocking rule of the Montgomery pair note,
+section "Clocking", with the reset term covered by the open gates in reset.
+The clear pulse also opens the instance gates in its own cycle, and
+``pair_ctl.clearing`` keeps them open for the 64 cycles of the clear. The
+scratchpad term does not yet contain ``key_ctl.busy``, because the
+scratchpad side of the key port is not in this build.
 
 Q-Channel
 ---------
 
-The state table of the Q-Channel is in the interface note, section "Power
-control". ``qreqn`` passes a two-flop ``rpk_sync`` that resets to 0, so a
-request that is already low at the end of reset is never mistaken for a
-release. A change of ``qreqn`` reaches the state register on the third
-rising edge after it.
+The state table of the Q-Channel is in the Ruacana-PKE interface note,
+section "Power control". ``qreqn`` passes a two-flop ``rpk_sync`` that
+resets to 0, so a request that is already low at the end of reset is never
+mistaken for a release. A change of ``qreqn`` reaches the state register on
+the third rising edge after it.
 
 .. list-table::
    :header-rows: 1
@@ -217,3 +217,17 @@ Q_REQUEST, that Q_REQUEST lasts one cycle, that ``hold`` is high whenever
 ``qacceptn`` is low, that ``qactive`` is ``!quiet || work``, and that every
 enable follows the rule above, which closes every gate in Q_STOPPED and
 opens every gate in reset.
+
+The top-level tests (``make test``) run with every gate in place and the
+checker bound. In this build no top-level test issues a Q-Channel request,
+and the testbench's controller model keeps ``qreqn`` high, so the top level
+exercises only the exit from Q_STOPPED after each reset.
+
+Limits
+------
+
+- The scratchpad term lacks ``key_ctl.busy``, so a ``KEY_LOAD`` stream is
+  not yet covered by the scratchpad gate.
+- The enable path runs from unit outputs through the active terms into the
+  gate latch within one cycle. It has not been timed with gating in place
+  (``make synth`` was not run on this build).
