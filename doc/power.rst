@@ -75,7 +75,7 @@ pulse.
    * - ``GATE_SPAD``
      - ``u_spad``
      - ``sweep.req || sweep.busy || !sweep.boot_done || dma_spad.req ||
-       seq_spad.req || key_ctl.start``
+       seq_spad.req || key_ctl.start || key_ctl.busy``
    * - ``GATE_FILE``
      - ``u_mont_pair`` (``clk``)
      - ``pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
@@ -110,9 +110,7 @@ on every zero digit.
 The instance terms are the clocking rule of the Montgomery pair note,
 section "Clocking", with the reset term covered by the open gates in reset.
 The clear pulse also opens the instance gates in its own cycle, and
-``pair_ctl.clearing`` keeps them open for the 64 cycles of the clear. The
-scratchpad term does not yet contain ``key_ctl.busy``, because the
-scratchpad side of the key port is not in this build.
+``pair_ctl.clearing`` keeps them open for the 64 cycles of the clear.
 
 Q-Channel
 ---------
@@ -226,8 +224,6 @@ exercises only the exit from Q_STOPPED after each reset.
 Limits
 ------
 
-- The scratchpad term lacks ``key_ctl.busy``, so a ``KEY_LOAD`` stream is
-  not yet covered by the scratchpad gate.
 - The enable path runs from unit outputs through the active terms into the
   gate latch within one cycle. It has not been timed with gating in place
   (``make synth`` was not run on this build).

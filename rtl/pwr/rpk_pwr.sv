@@ -42,6 +42,8 @@ module rpk_pwr
   qch_state_e state_d;
   logic       qreqn_sync;
 
+  // The synchronizer resets low, so a qreqn held low through reset is not
+  // taken for a release before its real level arrives.
   rpk_sync #(
       .ResetValue(1'b0)
   ) u_qreqn_sync (

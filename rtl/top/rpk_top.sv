@@ -217,7 +217,7 @@ module rpk_top
   // anything in flight. Pulses into a unit open its gate in the same cycle.
   assign unit_active[GATE_DMA] = dma_ctl.cmd_valid || !dma_ctl.idle || dma_ctl.abort;
   assign unit_active[GATE_SPAD] = sweep.req || sweep.busy || !sweep.boot_done || dma_spad.req ||
-      seq_spad.req || key_ctl.start;
+      seq_spad.req || key_ctl.start || key_ctl.busy;
   assign unit_active[GATE_FILE] = pair_ctl.step_valid || !pair_ctl.idle || pair_ctl.clear ||
       pair_ctl.clearing || pair_ctl.abort || pair_buf.req || |pair_ctl.busy;
 
