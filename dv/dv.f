@@ -7,4 +7,6 @@ dv/tb/rpk_axi_mem.sv
 dv/tb/rpk_trng_model.sv
 dv/tb/rpk_km_model.sv
 dv/tb/rpk_qch_model.sv
+dv/tb/rpk_toggle_monitor.sv
+dv/tb/rpk_clear_monitor.sv
 dv/tb/rpk_tb.sv

@@ -24,6 +24,8 @@ module rpk_qch_model
   logic            acceptn_prev = 1;
   logic            deny_prev = 0;
   logic            checking = 0;
+  logic            in_reset = 0;  // rst_n was low at the previous edge
+  logic            reset_reported = 0;
 
   initial qreqn = 1;
 
@@ -109,8 +111,14 @@ module rpk_qch_model
   // checked against the qreqn level of the cycle before the change.
   always @(posedge clk) begin
     if (!rst_n) begin
+      // Q_STOPPED holds from the first edge of the reset on
+      if (in_reset && !reset_reported && (qacceptn || qdeny)) begin
+        model_error("qacceptn or qdeny high in reset");
+        reset_reported = 1;
+      end
       checking = 0;
     end else begin
+      reset_reported = 0;
       if (qactive) qactive_cycles++;
       if (!qacceptn && qdeny) model_error("qacceptn low together with qdeny high");
       if (checking) begin
@@ -130,6 +138,7 @@ module rpk_qch_model
       end
       checking = 1;
     end
+    in_reset     = !rst_n;
     reqn_prev    = qreqn;
     acceptn_prev = qacceptn;
     deny_prev    = qdeny;

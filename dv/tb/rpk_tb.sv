@@ -305,6 +305,57 @@ module rpk_tb;
       .pslverr(pslverr)
   );
 
+  // POWER AND CLEARING MONITORS
+  rpk_toggle_monitor u_toggle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .test_en   (test_en),
+      .cycle     (cycle_count),
+      .gclk      (dut.u_pwr.gclk),
+      .enable    (dut.u_pwr.enable),
+      .work      (dut.pwr_ctl.work),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .arvalid   (m_axi_arvalid),
+      .awvalid   (m_axi_awvalid),
+      .awready   (m_axi_awready),
+      .awaddr    (m_axi_awaddr),
+      .bvalid    (m_axi_bvalid),
+      .bready    (m_axi_bready),
+      .cmd_valid (dut.dma_ctl.cmd_valid),
+      .cmd_ready (dut.dma_ctl.cmd_ready),
+      .cmd       (dut.dma_ctl.cmd),
+      .desc_valid(dut.dma_ctl.desc_valid),
+      .desc_data (dut.dma_ctl.desc_data),
+      .step_valid(dut.pair_ctl.step_valid),
+      .step_ready(dut.pair_ctl.step_ready),
+      .step      (dut.pair_ctl.step),
+      .pair_idle (dut.pair_ctl.idle)
+  );
+
+  rpk_clear_monitor u_clear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cycle           (cycle_count),
+      .desc_valid      (dut.dma_ctl.desc_valid),
+      .desc_data       (dut.dma_ctl.desc_data),
+      .cmd_valid       (dut.dma_ctl.cmd_valid),
+      .cmd_ready       (dut.dma_ctl.cmd_ready),
+      .cmd             (dut.dma_ctl.cmd),
+      .awvalid         (m_axi_awvalid),
+      .awaddr          (m_axi_awaddr),
+      .pair_clearing   (dut.pair_ctl.clearing),
+      .addinv_cmd_valid(dut.addinv_ctl.cmd_valid),
+      .addinv_cmd_ready(dut.addinv_ctl.cmd_ready),
+      .addinv_cmd      (dut.addinv_ctl.cmd),
+      .addinv_busy     (dut.addinv_ctl.busy),
+      .sweep_req       (dut.sweep.req),
+      .sweep_kind      (dut.sweep.kind),
+      .sweep_busy      (dut.sweep.busy)
+  );
+
   // VERDICT HELPERS
   function automatic longint unsigned cycle_now();
     return cycle_count;
@@ -318,7 +369,7 @@ module rpk_tb;
   function automatic int total_errors();
     return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
         int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
-        int'(u_apb_chk.error_count);
+        int'(u_apb_chk.error_count) + int'(u_toggle.error_count) + int'(u_clear.error_count);
   endfunction
 
   // Every port the testbench drives changes DriveSkew after a rising edge,
@@ -408,6 +459,7 @@ module rpk_tb;
   `include "rpk_fw.svh"
   `include "rpk_tests.svh"
   `include "rpk_tests_keys.svh"
+  `include "rpk_tests_power.svh"
 
   // VERDICT
   task automatic finish_test();

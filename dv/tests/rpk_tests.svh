@@ -2453,6 +2453,7 @@ task automatic run_test(input string name);
     default: begin
       bit found;
       run_test_keys(name, found);
+      if (!found) run_test_power(name, found);
       if (!found) tb_error({"unknown test ", name});
     end
   endcase

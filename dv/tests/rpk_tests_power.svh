@@ -1,0 +1,735 @@
+// POWER, RESET AND CLEARING TESTS
+localparam int PowerQchLatency = 8;  // cycles from a qreqn edge to the block's answer
+localparam int PowerExitCycles = 8;  // cycles from rst_n high to Q_RUN with qreqn high
+localparam int PowerStopCycles = 300;  // cycles held in Q_STOPPED by the tests
+localparam int PowerGateSettle = 8;  // cycles for the gates to close after reset
+
+class rpk_tests_power extends rpk_tests_keys;
+
+  // Ports that must not move while rst_n is low, sampled mid-cycle
+  int power_reset_violations = 0;
+  string power_reset_first = "";
+
+  // SHARED STEPS
+  function void power_gate_snapshot(output longint unsigned edges[rpk_pkg::NumGates]);
+    for (int g = 0; g < int'(rpk_pkg::NumGates); g++) edges[g] = u_toggle.edges_of(g);
+  endfunction
+
+  // Gates whose clock ran since the snapshot, as a list of names
+  function string power_gates_moved(longint unsigned edges[rpk_pkg::NumGates]);
+    string moved = "";
+    for (int g = 0; g < int'(rpk_pkg::NumGates); g++)
+    if (u_toggle.edges_of(g) != edges[g])
+      moved = {
+        moved,
+        $sformatf(" %s(%0d)", u_toggle.gate_name(g), u_toggle.edges_of(g) - edges[g])
+      };
+    return moved;
+  endfunction
+
+  task power_watch_reset();
+    while (!rst_n) begin
+      @(negedge clk);
+      if (rst_n) break;
+      if (pready || km_req || km_ready || trng_ready || m_axi_awvalid || m_axi_arvalid ||
+          m_axi_wvalid || m_axi_rready || m_axi_bready || qacceptn) begin
+        if (power_reset_violations == 0)
+          power_reset_first = $sformatf(
+              "pready %0d km_req %0d km_ready %0d trng_ready %0d awvalid %0d arvalid %0d wvalid %0d rready %0d bready %0d qacceptn %0d at cycle %0d",
+              pready,
+              km_req,
+              km_ready,
+              trng_ready,
+              m_axi_awvalid,
+              m_axi_arvalid,
+              m_axi_wvalid,
+              m_axi_rready,
+              m_axi_bready,
+              qacceptn,
+              cycle_now()
+          );
+        power_reset_violations++;
+      end
+    end
+  endtask
+
+  // Resets the block with the port rules watched, and returns in the first
+  // cycle after reset
+  task power_reset(int cycles, bit with_memory, string where);
+    power_reset_violations = 0;
+    drive_slot();
+    fork
+      begin
+        // The AXI and APB handshake outputs fall with rst_n itself, before
+        // the first edge of the reset
+        #(DriveSkew / 2);
+        #(DriveSkew);
+        if (m_axi_awvalid || m_axi_arvalid || m_axi_wvalid || m_axi_rready || m_axi_bready) begin
+          power_reset_violations++;
+          power_reset_first = $sformatf("AXI valid or ready high before the first edge of the reset at cycle %0d",
+                                        cycle_now());
+        end
+        @(posedge clk);
+        power_watch_reset();
+      end
+    join_none
+    dut_reset(cycles, with_memory);
+    fw_check(power_reset_violations == 0, $sformatf(
+             "%s: %0d cycles with a port active while rst_n was low (%s)",
+             where,
+             power_reset_violations,
+             power_reset_first
+             ));
+  endtask
+
+  // A Q-Channel request, with the answer and its latency checked
+  task power_request(bit expect_accept, string where);
+    bit accepted;
+    longint unsigned start, answer;
+    start = cycle_now();
+    u_qch.request(accepted);
+    answer = cycle_now();
+    fw_check(accepted == expect_accept && u_qch.last_response != rpk_tb_pkg::QCH_NO_RESPONSE,
+             $sformatf(
+             "%s: Q-Channel request %s, expected %s",
+             where,
+             u_qch.last_response.name(),
+             expect_accept ? "accepted" : "denied"
+             ));
+    $display("NOTE %s: Q-Channel %s %0d cycles after the request call", where,
+             u_qch.last_response.name(), answer - start);
+    if (accepted) fw_check(!qacceptn && !qdeny, $sformatf("%s: Q_STOPPED shows qdeny", where));
+    else fw_check(qacceptn && qdeny, $sformatf("%s: Q_DENIED outputs wrong", where));
+  endtask
+
+  task power_release(string where);
+    u_qch.release_request();
+    fw_check(u_qch.in_run(), $sformatf("%s: not back in Q_RUN after the release", where));
+  endtask
+
+  // Cycles until qacceptn rises, from the first cycle after reset
+  task power_wait_exit(int limit, string where);
+    int waited = 0;
+    while (!qacceptn && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    fw_check(qacceptn && !qdeny, $sformatf(
+             "%s: no Q_RUN within %0d cycles of qreqn high in Q_STOPPED", where, limit));
+    $display("NOTE %s: qacceptn rose %0d cycles after qreqn was high in Q_STOPPED", where, waited);
+  endtask
+
+  // Waits for the record AW of the ring's next completion
+  task power_wait_record_aw(int ring, int index, output longint unsigned cycle);
+    race_wait_aw(fw_cpl_base[ring] + 64'(16 * index), cycle);
+  endtask
+
+  // MODEXP_SEC with the exponent in memory, predicted from the reference model
+  function rpk_model_pkg::rpk_job power_sec_job(int bits, int ebits);
+    rpk_model_pkg::byte_q_t n, a, e;
+    rpk_model_pkg::rpk_job job;
+    int len = (bits + 7) / 8;
+    fw_random_modulus(bits, n);
+    fw_random_below(n, len, a);
+    e = {};
+    for (int i = 0; i < (ebits + 7) / 8; i++) e.push_back(8'($urandom));
+    job = fw_job(8'(rpk_pkg::OP_MODEXP_SEC), bits, ebits);
+    job.name = $sformatf("sec_%0d_%0d", bits, ebits);
+    fw_place(job, a, e, n, len, $urandom_range(0, 15), $urandom_range(0, 15),
+             $urandom_range(0, 15), $urandom_range(0, 15));
+    return job;
+  endfunction
+
+  // Q-CHANNEL
+  task test_qch();
+    rpk_model_pkg::rpk_job job;
+    longint unsigned edges[rpk_pkg::NumGates];
+    longint unsigned aw_cycle;
+    logic [31:0] value;
+    int ars;
+    bit done;
+    string moved;
+
+    // Out of reset through Q_STOPPED and Q_EXIT, then a request during the
+    // reset sweep
+    power_reset(ResetCycles, 1, "qch reset");
+    fw_check(!qacceptn && !qdeny, "qch: not in Q_STOPPED in the first cycle after reset");
+    power_wait_exit(PowerExitCycles, "qch reset");
+    fw_check(!dut.sweep.boot_done, "qch: reset sweep over before the request");
+    power_request(0, "qch during the reset sweep");
+    power_release("qch during the reset sweep");
+    test_start();
+
+    // During a job
+    u_mem.set_fixed_latency(100);
+    fw_ring_setup(0, 3, 1);
+    job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 1024, 64, 1);
+    fw_post(0, job);
+    fw_doorbell(0);
+    while (u_mem.ar_log.size() < 2 && cycle_now() - job.doorbell_cycle < TestSweepTimeout)
+      wait_cycles(1);
+    power_request(0, "qch during a job");
+    power_release("qch during a job");
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+
+    // During the record write, which the 100-cycle write response keeps open
+    test_wait_idle(TestJobTimeout);
+    job = test_small_job();
+    fw_post(0, job);
+    fw_doorbell(0);
+    power_wait_record_aw(0, job.index, aw_cycle);
+    power_request(0, "qch during the record write");
+    fw_read(fw_ring_reg(0, FwCons), value);
+    fw_check(int'(value[9:0]) == job.index, $sformatf(
+             "qch: CONS %0d when the denial came, the record's response should be pending",
+             value[9:0]));
+    power_release("qch during the record write");
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+
+    // While idle: accepted, clocks stopped, a doorbell recorded but not run
+    test_wait_idle(TestJobTimeout);
+    u_mem.set_latency(1, 16);
+    wait_cycles(64);
+    fw_clear_logs("qch");
+    power_request(1, "qch while idle");
+    wait_cycles(PowerGateSettle);
+    power_gate_snapshot(edges);
+    wait_cycles(PowerStopCycles);
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"qch: gated clocks ran in Q_STOPPED:", moved});
+    fw_check(!qactive, "qch: qactive high in Q_STOPPED with no work and no APB transfer");
+
+    job = test_random_job(8'(rpk_pkg::OP_MODMUL), 512, 0, 1);
+    fw_post(0, job);
+    fw_doorbell(0);
+    fw_read_expect(fw_ring_reg(0, FwProd), 1, 0, 32'(fw_prod[0]), 32'h3ff,
+                   "qch: PROD written in Q_STOPPED");
+    wait_cycles(PowerStopCycles);
+    fw_check(qactive, "qch: qactive low in Q_STOPPED with a doorbell waiting");
+    fw_check(!qacceptn && !qdeny, "qch: left Q_STOPPED with qreqn low");
+    ars = u_mem.ar_log.size();
+    fw_check(ars == 0, $sformatf("qch: %0d reads issued in Q_STOPPED", ars));
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"qch: gated clocks ran in Q_STOPPED after the doorbell:", moved});
+    fw_read_expect(fw_ring_reg(0, FwCons), 1, 0, 32'(job.index), 32'h3ff,
+                   "qch: CONS moved in Q_STOPPED");
+    power_release("qch while idle");
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+
+    // Reset in Q_STOPPED, with qreqn held low through it and the memory
+    // port left running because nothing is open
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(64);
+    power_request(1, "qch before the reset");
+    fw_clear_logs("qch");
+    power_reset(ResetCycles, 0, "qch reset in Q_STOPPED");
+    fw_check(!qacceptn && !qdeny, "qch: not in Q_STOPPED after a reset with qreqn low");
+    wait_cycles(PowerGateSettle);
+    power_gate_snapshot(edges);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h1, 32'h1, "qch: STATUS.SWEEP in Q_STOPPED after reset");
+    fw_ring_setup(1, 3, 0);
+    job = test_small_job(200);
+    fw_post(1, job);
+    fw_doorbell(1);
+    wait_cycles(PowerStopCycles);
+    fw_check(!qacceptn && !qdeny, "qch: left Q_STOPPED after reset with qreqn low");
+    fw_check(u_mem.ar_log.size() == 0, "qch: reads issued in Q_STOPPED after reset");
+    fw_check(!dut.sweep.boot_done, "qch: reset sweep ran in Q_STOPPED");
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"qch: gated clocks ran in Q_STOPPED after reset:", moved});
+    fw_check(qactive, "qch: qactive low in Q_STOPPED with a doorbell waiting");
+    power_release("qch reset in Q_STOPPED");
+    fw_wait_ring(1, TestJobTimeout, done);
+    if (done) fw_check_ring(1);
+
+    test_wait_idle(TestJobTimeout);
+    fw_check(u_qch.accepts == 2 && u_qch.denials == 3, $sformatf(
+             "qch: %0d accepts and %0d denials, expected 2 and 3", u_qch.accepts, u_qch.denials));
+    fw_finish("qch");
+  endtask
+
+  // RESET ON EVERY PORT
+  // An EXP key of random words with an odd modulus whose top word is set
+  function void power_exp_stream(int words, output bit [63:0] stream[$]);
+    stream = {};
+    for (int i = 0; i < 2 * words; i++) stream.push_back({$urandom, $urandom});
+    stream[0][0] = 1'b1;
+    stream[words-1][63] = 1'b1;
+  endfunction
+
+  function rpk_model_pkg::rpk_job power_key_load_job(int slot, int bits);
+    rpk_model_pkg::rpk_job job = fw_job(8'(rpk_pkg::OP_KEY_LOAD), bits);
+    job.name = $sformatf("key_load_slot%0d_%0d", slot, bits);
+    job.desc.slot = 3'(slot);
+    job.desc.flags[rpk_pkg::FlagKeyExp] = 1'b1;
+    return job;
+  endfunction
+
+  // First cycle after reset: an APB read, a key word and a TRNG word on
+  // offer, and a Q-Channel request, while the reset sweep runs
+  task power_after_reset(string where, bit stopped);
+    logic [31:0] id;
+    bit slverr;
+    int taken_km = u_km.words_taken.size();
+    int taken_trng = u_trng.words_taken.size();
+    int bad_cycles = 0;
+    string bad_first = "";
+    longint unsigned start = cycle_now();
+    longint unsigned edges[rpk_pkg::NumGates];
+    string moved;
+    bit [63:0] bait[$];
+
+    // The key manager offers only on km_req, so a waiting stream shows an
+    // early km_req as a word taken
+    bait = '{64'h5a5a_0123_4567_89ab, 64'ha5a5_fedc_ba98_7654};
+    u_km.load_stream(bait, 1);
+    fw_check(!qacceptn && !qdeny, $sformatf("%s: not in Q_STOPPED in the first cycle after reset",
+                                            where));
+    fork
+      begin
+        apb_read(FwRegId, 1, id, slverr);
+        fw_check(!slverr && id == 32'h5250_4b01, $sformatf(
+                 "%s: ID read 0x%08h PSLVERR %0d in the first cycle after reset", where, id, slverr
+                 ));
+      end
+      begin
+        if (stopped) begin
+          wait_cycles(PowerGateSettle);
+          power_gate_snapshot(edges);
+          wait_cycles(PowerStopCycles);
+          fw_check(!qacceptn && !qdeny, $sformatf("%s: left Q_STOPPED with qreqn low", where));
+          moved = power_gates_moved(edges);
+          fw_check(moved == "", {where, ": gated clocks ran in Q_STOPPED after reset:", moved});
+          fw_check(!dut.sweep.boot_done, $sformatf("%s: reset sweep ran in Q_STOPPED", where));
+          power_release(where);
+        end else begin
+          power_wait_exit(PowerExitCycles, where);
+          power_request(0, {where, ", request during the reset sweep"});
+          power_release(where);
+        end
+      end
+      begin
+        // Key word, TRNG word and AXI port until the reset sweep has ended
+        while (!dut.sweep.boot_done && cycle_now() - start < TestSweepTimeout) begin
+          @(posedge clk);
+          #(DriveSkew / 2);
+          if (km_ready || km_req || trng_ready || m_axi_arvalid || m_axi_awvalid) begin
+            if (bad_cycles == 0)
+              bad_first = $sformatf(
+                  "km_req %0d km_ready %0d trng_ready %0d arvalid %0d awvalid %0d at cycle %0d",
+                  km_req,
+                  km_ready,
+                  trng_ready,
+                  m_axi_arvalid,
+                  m_axi_awvalid,
+                  cycle_now()
+              );
+            bad_cycles++;
+          end
+        end
+      end
+    join
+    bait = {};
+    u_km.load_stream(bait, -1);
+    fw_check(dut.sweep.boot_done, $sformatf("%s: reset sweep not over within %0d cycles", where,
+                                            TestSweepTimeout));
+    fw_check(bad_cycles == 0, $sformatf("%s: %0d cycles with a port active before the reset sweep ended (%s)",
+                                        where, bad_cycles, bad_first));
+    fw_check(u_km.words_taken.size() == taken_km && u_trng.words_taken.size() == taken_trng,
+             $sformatf("%s: %0d key words and %0d TRNG words taken after reset", where,
+                       u_km.words_taken.size() - taken_km,
+                       u_trng.words_taken.size() - taken_trng));
+    u_clear.scan_buffers();
+    fw_check(u_clear.nonzero_words == 0, $sformatf(
+             "%s: %0d nonzero unit buffer or working-half words after the reset sweep:%s", where,
+             u_clear.nonzero_words, u_clear.nonzero_report));
+    fw_check(u_clear.bank_words(0) == 0 && u_clear.bank_words(1) == 0 &&
+             u_clear.bank_words(2) == 0 && u_clear.bank_words(3) == 0, $sformatf(
+             "%s: scratchpad words left after the reset sweep (banks %0d %0d %0d %0d)",
+             where,
+             u_clear.bank_words(0),
+             u_clear.bank_words(1),
+             u_clear.bank_words(2),
+             u_clear.bank_words(3)
+             ));
+  endtask
+
+  // A public job after the reset, with the TRNG untouched
+  task power_job_after_reset(string where);
+    rpk_model_pkg::rpk_job job;
+    bit done;
+    fw_ring_setup(0, 3, 1);
+    job = test_small_job(300);
+    job.name = {where, " job"};
+    fw_post(0, job);
+    fw_doorbell(0);
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+    test_wait_idle(TestJobTimeout);
+  endtask
+
+  task test_reset_ports();
+    rpk_model_pkg::rpk_job job;
+    rpk_key keys[$];
+    rpk_key key;
+    bit [63:0] stream[$];
+    longint unsigned start;
+
+    test_start();
+    u_trng.clear_log();
+
+    // In mid-job with reads in flight, the memory port reset too
+    u_mem.set_fixed_latency(100);
+    fw_ring_setup(0, 3, 1);
+    job = test_dma_job(4096, 512, 512, 512, 512, 5);
+    fw_post(0, job);
+    fw_doorbell(0);
+    start = cycle_now();
+    while (u_mem.reads_outstanding < 4 && cycle_now() - start < TestSweepTimeout) wait_cycles(1);
+    fw_check(u_mem.reads_outstanding >= 4, "reset_ports: fewer than four reads in flight");
+    $display("NOTE reset_ports: %0d reads in flight at the reset", u_mem.reads_outstanding);
+    fw_clear_logs("reset_ports");
+    power_reset(4, 1, "reset in mid-job");
+    key_forget_slots();
+    u_mem.set_latency(1, 16);
+    power_after_reset("reset in mid-job", 0);
+    power_job_after_reset("reset in mid-job");
+
+    // In mid-KEY_LOAD, with the key manager slowed so the stream is cut
+    keys_read("keys_exp.txt", keys);
+    key = keys_find(keys, "exp1000_0");
+    fw_ring_setup(0, 3, 1);
+    key_stream(key, stream);
+    u_km.clear_log();
+    u_km.set_rate(10);
+    u_km.load_stream(stream, stream.size() - 1);
+    job = new();
+    job.name = "key_load_cut";
+    job.desc = key_load_desc(5, key);
+    fw_post(0, job);
+    fw_doorbell(0);
+    start = cycle_now();
+    while (u_km.words_taken.size() < 4 && cycle_now() - start < TestSweepTimeout) wait_cycles(1);
+    fw_check(u_km.words_taken.size() >= 4, $sformatf(
+             "reset_ports: KEY_LOAD took %0d key words, too few to reset under",
+             u_km.words_taken.size()));
+    fw_clear_logs("reset_ports");
+    power_reset(3, 1, "reset in mid-KEY_LOAD");
+    key_forget_slots();
+    power_after_reset("reset in mid-KEY_LOAD", 0);
+    fw_check(u_km.streams_dropped == 1, $sformatf(
+             "reset_ports: key stream not dropped at the reset (%0d dropped)", u_km.streams_dropped));
+    u_km.set_rate(100);
+    power_job_after_reset("reset in mid-KEY_LOAD");
+    power_check_slot_empty(5, key, "reset in mid-KEY_LOAD");
+
+    // In mid-sweep, the reset sweep of a previous reset
+    power_reset(2, 1, "reset before the sweep");
+    power_wait_exit(PowerExitCycles, "reset before the sweep");
+    wait_cycles(300);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h1, 32'h1, "reset_ports: STATUS.SWEEP in mid-sweep");
+    fw_clear_logs("reset_ports");
+    power_reset(2, 1, "reset in mid-sweep");
+    key_forget_slots();
+    power_after_reset("reset in mid-sweep", 0);
+    power_job_after_reset("reset in mid-sweep");
+
+    // In Q_STOPPED, the memory port left running because nothing is open
+    wait_cycles(64);
+    power_request(1, "reset_ports before the reset in Q_STOPPED");
+    fw_clear_logs("reset_ports");
+    power_reset(ResetCycles, 0, "reset in Q_STOPPED");
+    key_forget_slots();
+    power_after_reset("reset in Q_STOPPED", 1);
+    power_job_after_reset("reset in Q_STOPPED");
+
+    fw_check(u_trng.words_taken.size() == 0, $sformatf(
+             "reset_ports: %0d TRNG words taken with no BLIND job", u_trng.words_taken.size()));
+    fw_finish("reset_ports");
+  endtask
+
+  // A job naming the slot must find it empty
+  task power_check_slot_empty(int slot, rpk_key key, string where);
+    rpk_model_pkg::rpk_job job;
+    bit done;
+    fw_ring_setup(0, 3, 1);
+    job = key_random_job(slot, key, 8'h00);
+    job.name = {where, " slot check"};
+    key_post(0, job);
+    fw_check(job.predicted.status == 8'(rpk_pkg::ST_SLOT_EMPTY), $sformatf(
+             "%s: slot %0d not empty in the shadow", where, slot));
+    fw_doorbell(0);
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+  endtask
+
+  // IDLE TARGET
+  // Runs the posted jobs of a ring, then stays idle with reads only and
+  // checks that the toggle monitor held an idle window after them
+  task power_run_idle(int ring, string what);
+    int windows_before = u_toggle.windows;
+    bit done;
+    fw_doorbell(ring);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    if (done) fw_check_ring(ring);
+    else fw_pending[ring].delete();
+    power_hold_idle(windows_before, what);
+  endtask
+
+  task power_hold_idle(int windows_before, string what);
+    wait_cycles(32 + PowerStopCycles);
+    fw_check(u_toggle.windows == windows_before + 1 && u_toggle.window &&
+             u_toggle.window_length >= 64'(PowerStopCycles - 16), $sformatf(
+             "idle after %s: %0d idle windows opened, the last %0d cycles long and %s",
+             what,
+             u_toggle.windows - windows_before,
+             u_toggle.window_length,
+             u_toggle.window ? "open" : "closed"
+             ));
+    $display("NOTE idle after %s: %0d cycles with no gated clock edge", what,
+             u_toggle.window_length);
+  endtask
+
+  task test_idle_all();
+    rpk_model_pkg::rpk_job job;
+    rpk_key keys[$];
+    rpk_key rsa;
+    logic [7:0] status;
+    int windows_before;
+
+    test_start();
+    fw_ring_setup(0, 3, 1);
+    fw_ring_setup(1, 3, 0);
+
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 1024, 0, 1));
+    power_run_idle(1, "MODMUL");
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 512, 64, 1));
+    power_run_idle(1, "MODEXP_PUB");
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODINV), 256, 0, 1));
+    power_run_idle(1, "MODINV");
+    key_post(0, power_sec_job(256, 256));
+    power_run_idle(0, "MODEXP_SEC");
+
+    keys_read("keys_rsa.txt", keys);
+    rsa = keys_find(keys, "rsa1024_0");
+    windows_before = u_toggle.windows;
+    key_load(0, 1, rsa, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("idle_all: KEY_LOAD status 0x%02h", status));
+    power_hold_idle(windows_before, "KEY_LOAD");
+
+    job = key_random_job(1, rsa, 8'h00);
+    key_post(0, job);
+    power_run_idle(0, "RSA_CRT_PRIV");
+
+    windows_before = u_toggle.windows;
+    zeroize(0, 1, 0, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("idle_all: ZEROIZE status 0x%02h", status));
+    power_hold_idle(windows_before, "ZEROIZE");
+
+    fw_finish("idle_all");
+  endtask
+
+  // CLOCK GATES UNDER MODEXP_PUB
+  // e = 5 has the signed digits +1, 0, +1, so mont1 is idle in the middle
+  // step while its first result may still be streaming out
+  task test_gate_modexp();
+    rpk_model_pkg::rpk_job jobs[$];
+    int sizes[$] = '{64, 256, 1024, 2048};
+    int zero_before = u_toggle.zero_steps;
+    int zero_seen;
+
+    test_start();
+    fw_ring_setup(0, 4, 1);
+    foreach (sizes[k]) begin
+      rpk_model_pkg::rpk_job job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), sizes[k], 3, 1);
+      rpk_model_pkg::byte_q_t five;
+      five = '{8'h05};
+      job.desc.len_b = 1;
+      fw_mem_write(job.desc.addr_b, five);
+      job.name = $sformatf("e5_%0d", sizes[k]);
+      jobs.push_back(job);
+    end
+    for (int i = 0; i < 8; i++)
+      jobs.push_back(test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), sizes[i%4], $urandom_range(2, 300),
+                                     i % 2));
+    test_run_jobs(0, jobs, TestJobTimeout);
+    test_wait_idle(TestJobTimeout);
+
+    zero_seen = u_toggle.zero_steps - zero_before;
+    fw_check(zero_seen >= 4, $sformatf("gate_modexp: only %0d zero-digit steps seen", zero_seen));
+    fw_check(u_toggle.zero_steps_ungated == 0, $sformatf(
+             "gate_modexp: %0d zero-digit steps with mont1 enable never low",
+             u_toggle.zero_steps_ungated));
+    $display("NOTE gate_modexp: %0d zero-digit steps, mont1 enable low in each", zero_seen);
+    fw_finish("gate_modexp");
+  endtask
+
+  // CLEARING OF SECRET STATE
+  // Record AW cycle of the job at `index`, from the memory model's AW log
+  function longint unsigned power_record_aw(int ring, int index);
+    longint unsigned addr = fw_cpl_base[ring] + 64'(16 * index);
+    foreach (u_mem.aw_log[i]) if (u_mem.aw_log[i].addr == addr) return u_mem.aw_log[i].cycle;
+    return 0;
+  endfunction
+
+  // A MODMUL from the non-secure ring after each secret job
+  task power_public_after(string where);
+    rpk_model_pkg::rpk_job job;
+    bit done;
+    job = test_random_job(8'(rpk_pkg::OP_MODMUL), 512, 0, 1);
+    job.name = {where, " modmul"};
+    fw_post(1, job);
+    fw_doorbell(1);
+    fw_wait_ring(1, TestJobTimeout, done);
+    if (done) fw_check_ring(1);
+  endtask
+
+  // Runs `make_job` once to learn the timeline, then again with an abort
+  // at offsets spread over the job and inside each clear
+  task power_abort_sweep(string where, int slot, rpk_key key, int points);
+    rpk_model_pkg::rpk_job job;
+    longint unsigned doorbell, abort_access, record_aw, length;
+    longint unsigned offsets[$];
+    longint unsigned clear_mid[3];
+    string clear_names[3] = '{"pair", "addinv", "working-half"};
+    int dirty_before = u_clear.dirty_checks;
+    int checks_before = u_clear.secret_checks;
+    int counts[3];
+    bit done;
+
+    // Reference run
+    foreach (counts[k]) counts[k] = u_clear.clear_count[k];
+    u_mem.clear_logs();
+    job = power_sweep_job(slot, key);
+    key_post(0, job);
+    race_write_now(fw_ring_reg(0, FwProd), 32'(fw_prod[0]), doorbell);
+    foreach (fw_pending[0][i]) fw_pending[0][i].doorbell_cycle = doorbell;
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+    else fw_pending[0].delete();
+    record_aw = power_record_aw(0, job.index);
+    fw_check(record_aw > doorbell, $sformatf("%s: no record AW in the reference run", where));
+    length = record_aw > doorbell ? record_aw - doorbell : 1000;
+    for (int k = 0; k < 3; k++) begin
+      bit seen = u_clear.clear_count[k] > counts[k] && u_clear.clear_start[k] > doorbell;
+      fw_check(seen, $sformatf("%s: no %s clear in the reference run", where, clear_names[k]));
+      clear_mid[k] = seen ? (u_clear.clear_start[k] + u_clear.clear_end[k]) / 2 - doorbell : 0;
+      if (seen) offsets.push_back(clear_mid[k]);
+      $display("NOTE %s: %s clear from %0d to %0d cycles after the doorbell", where, clear_names[k],
+               seen ? u_clear.clear_start[k] - doorbell : 0,
+               seen ? u_clear.clear_end[k] - doorbell : 0);
+    end
+    for (int i = 0; i < points; i++) offsets.push_back(1 + (length + 8) * 64'(i) / 64'(points));
+    $display("NOTE %s: record AW %0d cycles after the doorbell, %0d abort points", where, length,
+             offsets.size());
+    power_public_after({where, " reference"});
+
+    // Aborted runs
+    foreach (offsets[i]) begin
+      rpk_pkg::record_t record;
+      test_wait_idle(TestJobTimeout);
+      job = power_sweep_job(slot, key);
+      job.may_abort = 1;
+      job.output_undefined = 1;
+      key_post(0, job);
+      race_write_now(fw_ring_reg(0, FwProd), 32'(fw_prod[0]), doorbell);
+      foreach (fw_pending[0][k]) fw_pending[0][k].doorbell_cycle = doorbell;
+      race_write_at(doorbell + offsets[i], fw_ring_reg(0, FwAbort), 32'h1, abort_access);
+      race_wait_inactive(0);
+      wait_cycles(16);
+      record = key_record(job);
+      $display("NOTE %s: abort %0d cycles after the doorbell gave %s", where,
+               abort_access - doorbell, rpk_model_pkg::status_name(record.status));
+      fw_check_ring(0);
+      fw_ring_enable(0, 1);
+      power_public_after($sformatf("%s abort %0d", where, i));
+    end
+
+    fw_check(u_clear.secret_checks - checks_before >= offsets.size(), $sformatf(
+             "%s: %0d secret records checked for %0d jobs", where,
+             u_clear.secret_checks - checks_before, offsets.size() + 1));
+    fw_check(u_clear.dirty_checks == dirty_before, $sformatf(
+             "%s: %0d records with secret state left", where, u_clear.dirty_checks - dirty_before));
+  endtask
+
+  function rpk_model_pkg::rpk_job power_sweep_job(int slot, rpk_key key);
+    if (key == null) return power_sec_job(192, 192);
+    return key_random_job(slot, key, 8'h00);
+  endfunction
+
+  task test_clear_abort();
+    rpk_key keys[$];
+    rpk_key rsa;
+    logic [7:0] status;
+
+    test_start();
+    race_monitor_start();
+    u_mem.set_fixed_latency(20);
+    fw_ring_setup(0, 3, 1);
+    fw_ring_setup(1, 3, 0);
+    power_abort_sweep("clear_abort MODEXP_SEC", 0, null, 10);
+
+    keys_read("keys_rsa.txt", keys);
+    rsa = keys_find(keys, "rsa1024_0");
+    key_load(0, 2, rsa, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("clear_abort: KEY_LOAD status 0x%02h", status));
+    power_abort_sweep("clear_abort RSA_CRT_PRIV", 2, rsa, 10);
+    race_monitor_on = 0;
+    fw_finish("clear_abort");
+  endtask
+
+  // Aborts of public jobs must clear the unit buffers too
+  task test_clear_abort_public();
+    rpk_model_pkg::rpk_job job;
+    longint unsigned doorbell, abort_access;
+    int checks_before, dirty_before;
+
+    test_start();
+    race_monitor_start();
+    u_mem.set_fixed_latency(20);
+    fw_ring_setup(1, 3, 0);
+    checks_before = u_clear.aborted_checks;
+    dirty_before  = u_clear.aborted_dirty;
+    for (int i = 0; i < 8; i++) begin
+      test_wait_idle(TestJobTimeout);
+      job = test_random_job(i % 2 ? 8'(rpk_pkg::OP_MODEXP_PUB) : 8'(rpk_pkg::OP_MODMUL), 1024,
+                            128, 1);
+      job.may_abort = 1;
+      job.output_undefined = 1;
+      fw_post(1, job);
+      fw_allow_write(job.desc.addr_out, 64'(job.desc.len_out));
+      race_write_now(fw_ring_reg(1, FwProd), 32'(fw_prod[1]), doorbell);
+      foreach (fw_pending[1][k]) fw_pending[1][k].doorbell_cycle = doorbell;
+      race_write_at(doorbell + 64'(300 + 1500 * i), fw_ring_reg(1, FwAbort), 32'h1, abort_access);
+      race_wait_inactive(1);
+      wait_cycles(16);
+      fw_check_ring(1);
+      fw_ring_enable(1, 1);
+    end
+    race_monitor_on = 0;
+    fw_check(u_clear.aborted_checks > checks_before, "clear_abort_public: no ABORTED record checked");
+    fw_check(u_clear.aborted_dirty == dirty_before, $sformatf(
+             "clear_abort_public: %0d of %0d ABORTED records left words in the unit buffers",
+             u_clear.aborted_dirty - dirty_before, u_clear.aborted_checks - checks_before));
+    fw_finish("clear_abort_public");
+  endtask
+
+endclass
+
+// DISPATCH
+task automatic run_test_power(input string name, output bit found);
+  rpk_tests_power tests = new();
+  found = 1;
+  case (name)
+    "qch": tests.test_qch();
+    "reset_ports": tests.test_reset_ports();
+    "idle_all": tests.test_idle_all();
+    "gate_modexp": tests.test_gate_modexp();
+    "clear_abort": tests.test_clear_abort();
+    "clear_abort_public": tests.test_clear_abort_public();
+    default: found = 0;
+  endcase
+endtask
