@@ -39,6 +39,13 @@ Structure
    * - ``u_apb_chk``
      - ``rpk_apb_checker``
      - APB4 port rules as concurrent assertions.
+   * - ``u_toggle``
+     - ``rpk_toggle_monitor``
+     - Gated-clock edges, the idle window and ``mont1``'s enable on
+       zero-digit steps.
+   * - ``u_clear``
+     - ``rpk_clear_monitor``
+     - Unit buffers and the working half at the record of every secret job.
 
 The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
 themselves are included into the module (``rpk_fw.svh`` and
@@ -270,9 +277,11 @@ changes. A device that neither accepts nor denies within the response
 timeout (default 10,000 cycles) is an error, and ``qreqn`` then stays low
 because the controller cannot leave Q_REQUEST.
 
-Note that in this build the block holds ``qacceptn`` high and ``qdeny`` low
-(Ruacana-PKE interface, section Ports), so every ``request`` call ends in that
-timeout error.
+The model keeps ``qreqn`` high unless a test calls ``request``, and it
+leaves ``qreqn`` as it is across a reset, so a test can hold a granted
+request through one. From the second edge of a reset on, ``qacceptn`` and
+``qdeny`` must both be low (Q_STOPPED), and the model reports the first
+cycle of each reset in which they are not.
 
 Protocol checkers
 -----------------
@@ -305,3 +314,60 @@ prints an ``ERROR:`` line and is counted in the verdict.
 
 Assertions are disabled while ``rst_n`` is low, except the reset rules. The
 outstanding counts and the burst tracking restart at reset.
+
+Power and clearing monitors
+---------------------------
+
+Both monitors are instantiated in ``rpk_tb`` and run in every test. They
+take the port signals, a few unit interfaces of ``rpk_top`` (``dma_ctl``,
+``pair_ctl``, ``addinv_ctl``, ``sweep``, ``pwr_ctl``) and, for the toggle
+monitor, the ``gclk`` port and the ``enable`` vector of ``u_pwr``. They find
+a job's record as the AW whose address the DMA's ``RECORD`` command gave,
+and they take the job's opcode from the descriptor the DMA delivered.
+
+The toggle monitor counts rising edges of every gated clock
+(``u_pwr.gclk[g]`` for each ``gate_e``). An idle window opens 32 cycles
+after the write response of a completion record and stays open while all
+of these hold:
+
+* no job is open (from an AR to the next record's B response),
+* ``pwr_ctl.work`` is low,
+* no APB write reaches a ring's ``CTRL`` or ``PROD``,
+* no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.
+
+A window closed by one of the writes above opens again 32 cycles later.
+Any gated-clock edge inside a window is an error naming the gate. The
+monitor also follows every pair step of a ``MODEXP_PUB`` job from its
+handshake to the next handshake, or to the eighth idle cycle of the pair.
+A step with ``step.mont1.en`` low in which ``enable[GATE_MONT1]`` is never
+low is an error. Tests read ``windows``, ``window``, ``window_length``,
+``zero_steps`` and ``edges_of(g)``.
+
+The clear monitor reads every word of these buffers in the cycle in which
+the record's ``AWVALID`` first rises:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Buffer
+     - Instance
+   * - operand file regions 0 to 3
+     - ``u_mont_pair.g_region[r].u_region``
+   * - modulus buffer
+     - ``u_mont_pair.u_modulus``
+   * - T and T-N of both multipliers
+     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
+   * - add/inv buffers 0 to 5
+     - ``u_addinv.g_buf[k].u_buf``
+   * - working half (banks 0 and 1)
+     - ``u_spad.g_bank[b].u_ram``
+
+A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
+that passed decode is an error, whatever the record's status. At any other
+``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
+as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
+keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
+``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
+aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
+

@@ -260,6 +260,83 @@ signed-digit weight.
      - 500
      - 0.3332
 
+Power control, reset and clearing
+---------------------------------
+
+These tests run on every seed with the toggle monitor and the clear monitor
+of ``rpk_tb``, which also watch every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``qch``
+     - 81
+     - The block leaves reset in Q_STOPPED and reaches Q_RUN within 8 cycles
+       of the first cycle after reset with ``qreqn`` high. A request during
+       the reset sweep, during a 1,024-bit ``MODEXP_PUB`` and during the
+       record write (100-cycle write response, ``CONS`` not yet advanced)
+       is denied with ``qacceptn`` high and ``qdeny`` high, and the release
+       returns to Q_RUN with the job's result right. A request while idle is
+       accepted: no gated clock edge for 300 cycles, ``qactive`` low, then
+       a doorbell is recorded in ``PROD``, ``qactive`` rises, nothing is
+       fetched and ``CONS`` stays, and after the release the job runs. A
+       reset with ``qreqn`` held low leaves the block in Q_STOPPED with
+       ``STATUS.SWEEP`` set, no sweep, no fetch and no gated clock edge,
+       and a doorbell on a new ring runs once ``qreqn`` rises.
+   * - ``reset_ports``
+     - 82
+     - Reset in mid-job with at least four reads in flight (memory port reset
+       too), in mid-``KEY_LOAD`` with the key manager at 10 % rate, in the
+       middle of a reset sweep, and in Q_STOPPED (memory port left running).
+       While ``rst_n`` is low ``pready``, ``km_req``, ``km_ready``,
+       ``trng_ready``, ``m_axi_awvalid``, ``m_axi_arvalid``,
+       ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``qacceptn``
+       must be low, the AXI ones already before the first edge of the
+       reset. In the first cycle after reset an APB read of ``ID`` starts,
+       the key manager holds a stream, the TRNG offers a word and the
+       Q-Channel controller requests. Until the reset sweep ends no key or
+       TRNG word may be taken, ``km_req`` stays low and no AR or AW is
+       issued, the request is denied, and afterwards every scratchpad bank
+       and every unit buffer reads zero. The cut key stream must have been
+       dropped, the slot must be empty (``SLOT_EMPTY``), and a job after
+       each reset must be right. No TRNG word is taken in the whole test.
+   * - ``idle_all``
+     - 83
+     - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,
+       ``MODEXP_SEC``, ``KEY_LOAD``, ``RSA_CRT_PRIV``, ``ZEROIZE``), each
+       followed by 332 idle cycles with APB reads only. After each job the
+       toggle monitor must have opened exactly one idle window of at least
+       284 cycles with no gated clock edge.
+   * - ``gate_modexp``
+     - 84
+     - ``MODEXP_PUB`` with e = 5 at 64, 256, 1,024 and 2,048 bits and eight
+       random exponents of 2 to 300 bits, every result against the model.
+       At least four zero-digit steps must be seen, and ``mont1``'s enable
+       must be low in each.
+   * - ``clear_abort``
+     - 85
+     - A 192-bit ``MODEXP_SEC`` with the exponent in memory and a 1,024-bit
+       ``RSA_CRT_PRIV`` on slot 2, at a fixed 20-cycle memory latency. A
+       reference run gives the record's AW cycle and the cycles of the pair
+       clear, ``AI_CLEAR`` and the working-half sweep, each of which must
+       occur. Then ten aborts spread evenly from the doorbell to the record
+       AW and one in the middle of each clear, each followed by a 512-bit
+       ``MODMUL`` from a non-secure ring. Each secret record, ``ABORTED`` or
+       ``OK``, must find every unit buffer and the working half zero.
+   * - ``clear_abort_public``
+     - 86
+     - Eight 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs aborted at 300
+       to 10,800 cycles after the doorbell. Every ``ABORTED`` record must
+       find the unit buffers and the working half zero (*Ruacana-PKE
+       interface*, section Abort).
+
+The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
+which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
+
 Cover points
 ------------
 

@@ -85,9 +85,13 @@ module rpk_toggle_monitor
     always @(posedge gclk[g]) gclk_edges[g]++;
   end
 
+  localparam int unsigned ReportLimit = 10;  // errors printed, all are counted
+
   function automatic void monitor_error(string msg);
     error_count++;
-    $display("ERROR: toggle monitor: %s (cycle %0d)", msg, cycle);
+    if (error_count <= ReportLimit) $display("ERROR: toggle monitor: %s (cycle %0d)", msg, cycle);
+    else if (error_count == ReportLimit + 1)
+      $display("ERROR: toggle monitor: further errors counted but not printed (cycle %0d)", cycle);
   endfunction
 
   function automatic string gate_name(int g);

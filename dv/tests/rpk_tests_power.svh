@@ -169,6 +169,7 @@ class rpk_tests_power extends rpk_tests_keys;
     while (u_mem.ar_log.size() < 2 && cycle_now() - job.doorbell_cycle < TestSweepTimeout)
       wait_cycles(1);
     power_request(0, "qch during a job");
+    fw_check(qactive, "qch: qactive low during a job");
     power_release("qch during a job");
     fw_wait_ring(0, TestJobTimeout, done);
     if (done) fw_check_ring(0);
