@@ -1,6 +1,6 @@
 // POWER, RESET AND CLEARING TESTS
-localparam int PowerQchLatency = 8;  // cycles from a qreqn edge to the block's answer
-localparam int PowerExitCycles = 8;  // cycles from rst_n high to Q_RUN with qreqn high
+localparam int PowerQchLatency = 8;  // cycles from a request call to the block's answer
+localparam int PowerExitCycles = 8;  // cycles from qreqn high in Q_STOPPED to Q_RUN
 localparam int PowerStopCycles = 300;  // cycles held in Q_STOPPED by the tests
 localparam int PowerGateSettle = 8;  // cycles for the gates to close after reset
 
@@ -96,6 +96,9 @@ class rpk_tests_power extends rpk_tests_keys;
              u_qch.last_response.name(),
              expect_accept ? "accepted" : "denied"
              ));
+    fw_check(answer - start <= PowerQchLatency, $sformatf(
+             "%s: Q-Channel answer %0d cycles after the request call, limit %0d", where,
+             answer - start, PowerQchLatency));
     $display("NOTE %s: Q-Channel %s %0d cycles after the request call", where,
              u_qch.last_response.name(), answer - start);
     if (accepted) fw_check(!qacceptn && !qdeny, $sformatf("%s: Q_STOPPED shows qdeny", where));
@@ -103,8 +106,11 @@ class rpk_tests_power extends rpk_tests_keys;
   endtask
 
   task power_release(string where);
+    longint unsigned start = cycle_now();
     u_qch.release_request();
-    fw_check(u_qch.in_run(), $sformatf("%s: not back in Q_RUN after the release", where));
+    fw_check(u_qch.in_run() && cycle_now() - start <= PowerExitCycles, $sformatf(
+             "%s: back in Q_RUN %0d cycles after the release call, limit %0d", where,
+             cycle_now() - start, PowerExitCycles));
   endtask
 
   // Cycles until qacceptn rises, from the first cycle after reset
@@ -124,7 +130,7 @@ class rpk_tests_power extends rpk_tests_keys;
     race_wait_aw(fw_cpl_base[ring] + 64'(16 * index), cycle);
   endtask
 
-  // MODEXP_SEC with the exponent in memory, predicted from the reference model
+  // MODEXP_SEC with the exponent in memory
   function rpk_model_pkg::rpk_job power_sec_job(int bits, int ebits);
     rpk_model_pkg::byte_q_t n, a, e;
     rpk_model_pkg::rpk_job job;
