@@ -114,7 +114,9 @@ module rpk_top
       .irq    (irq),
       .dma    (dma_ctl.host),
       .job    (job.host),
-      .sweep  (sweep.host)
+      .sweep  (sweep.host),
+      .key    (key_ctl.host),
+      .pwr    (pwr_ctl.host)
   );
 
   // DMA
@@ -192,6 +194,7 @@ module rpk_top
   // MONTGOMERY PAIR
   rpk_mont_pair u_mont_pair (
       .clk     (clk),
+      .mont_clk({clk, clk}),
       .rst_n   (rst_n),
       .ctl     (pair_ctl.pair),
       .buf_port(pair_buf.responder)
@@ -218,6 +221,8 @@ module rpk_top
       .d    (qreqn),
       .q    (qreqn_sync)
   );
+
+  assign pwr_ctl.hold = 1'b0;
 
   assign qacceptn = 1'b1;
   assign qdeny    = ~qreqn_sync;
