@@ -371,6 +371,57 @@ A missing file, a bad line, an empty file or an unknown name fails the test.
 The key helpers live in ``class rpk_tests_keys extends rpk_tests``
 (``rpk_tests_keys.svh``). They keep a shadow of the eight slots as the
 interface note defines them, and predict from it.
+Key scoreboard
+--------------
+
+``u_key_sb`` (``rpk_key_scoreboard``) runs in every top-level test. Every
+word taken on the key port is a key word, whatever the job did with it, and
+stays one for the rest of the run (a reset or ``ZEROIZE`` does not forgive
+a later leak). The scoreboard checks:
+
+* every W beat, all 16 lanes whatever the strobes, for each key word in
+  big-endian and little-endian byte order at every byte offset,
+* the strobed bytes of consecutive W beats as one stream, so a word split
+  across two beats is found,
+* every APB read, ``prdata`` against each 32-bit half of each key word in
+  both byte orders.
+
+Completion records are W beats, so they are covered by the first check.
+A word with fewer than 16 or more than 48 set bits is skipped, and a half
+with fewer than 8 or more than 24, because such values turn up in ordinary
+data by chance. This rule drops an RSA e, zero words and the all-ones words
+of the RFC 7919 moduli. A test can exempt one public word with
+``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
+test does so today. The error count is part of the verdict, and the
+verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
+and reads checked and the errors.
+
+Note that an output that legitimately repeats a word of the public modulus,
+such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
+lowest, is reported as a leak unless that word is exempted. A test that
+expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
+exempts every word of the key's modulus and no other word.
+   * - Buffer
+     - Instance
+   * - operand file regions 0 to 3
+     - ``u_mont_pair.g_region[r].u_region``
+   * - modulus buffer
+     - ``u_mont_pair.u_modulus``
+   * - T and T-N of both multipliers
+     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
+   * - add/inv buffers 0 to 5
+     - ``u_addinv.g_buf[k].u_buf``
+   * - working half (banks 0 and 1)
+     - ``u_spad.g_bank[b].u_ram``
+
+A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
+that passed decode is an error, whatever the record's status. At any other
+``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
+as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
+keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
+``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
+aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
+
 Power and clearing monitors
 ---------------------------
 
@@ -437,55 +488,3 @@ While a key test runs, a watcher samples the key port 0.2 ns after every edge
 and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
 ``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
 load may take.
-
-Key scoreboard
---------------
-
-``u_key_sb`` (``rpk_key_scoreboard``) runs in every top-level test. Every
-word taken on the key port is a key word, whatever the job did with it, and
-stays one for the rest of the run (a reset or ``ZEROIZE`` does not forgive
-a later leak). The scoreboard checks:
-
-* every W beat, all 16 lanes whatever the strobes, for each key word in
-  big-endian and little-endian byte order at every byte offset,
-* the strobed bytes of consecutive W beats as one stream, so a word split
-  across two beats is found,
-* every APB read, ``prdata`` against each 32-bit half of each key word in
-  both byte orders.
-
-Completion records are W beats, so they are covered by the first check.
-A word with fewer than 16 or more than 48 set bits is skipped, and a half
-with fewer than 8 or more than 24, because such values turn up in ordinary
-data by chance. This rule drops an RSA e, zero words and the all-ones words
-of the RFC 7919 moduli. A test can exempt one public word with
-``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
-test does so today. The error count is part of the verdict, and the
-verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
-and reads checked and the errors.
-
-Note that an output that legitimately repeats a word of the public modulus,
-such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
-lowest, is reported as a leak unless that word is exempted. A test that
-expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
-exempts every word of the key's modulus and no other word.
-   * - Buffer
-     - Instance
-   * - operand file regions 0 to 3
-     - ``u_mont_pair.g_region[r].u_region``
-   * - modulus buffer
-     - ``u_mont_pair.u_modulus``
-   * - T and T-N of both multipliers
-     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
-   * - add/inv buffers 0 to 5
-     - ``u_addinv.g_buf[k].u_buf``
-   * - working half (banks 0 and 1)
-     - ``u_spad.g_bank[b].u_ram``
-
-A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
-that passed decode is an error, whatever the record's status. At any other
-``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
-as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
-keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
-``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
-aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
-
