@@ -321,6 +321,8 @@ module rpk_tb;
       .pwrite  (pwrite),
       .pready  (pready),
       .prdata  (prdata)
+  );
+
   // POWER AND CLEARING MONITORS
   rpk_toggle_monitor u_toggle (
       .clk       (clk),

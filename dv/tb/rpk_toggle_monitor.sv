@@ -48,6 +48,8 @@ module rpk_toggle_monitor
   // Rising edges of every gated clock since time 0
   longint unsigned gclk_edges[NumGates];
   longint unsigned edges_seen[NumGates];
+  int unsigned     reset_cycles = 0;
+  bit              reset_reported[NumGates];
 
   // IDLE WINDOW STATE
   bit              record_pending = 0;
@@ -78,6 +80,7 @@ module rpk_toggle_monitor
     foreach (gclk_edges[g]) begin
       gclk_edges[g] = 0;
       edges_seen[g] = 0;
+      reset_reported[g] = 0;
     end
   end
 
@@ -186,9 +189,17 @@ module rpk_toggle_monitor
     end
   end
 
-  // Edges of the cycle that started at the last rising edge of clk
+  // Edges of the cycle that started at the last rising edge of clk. Every
+  // gate must be open in reset, checked from its second cycle because the
+  // gate latches its enable while clk is low.
   always @(negedge clk) begin
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
     for (int g = 0; g < NumGates; g++) begin
+      if (reset_cycles >= 2 && gclk_edges[g] == edges_seen[g] && !reset_reported[g]) begin
+        reset_reported[g] = 1;
+        monitor_error($sformatf("gated clock %s stopped in reset", gate_name(g)));
+      end
+      if (rst_n) reset_reported[g] = 0;
       if (window && gclk_edges[g] != edges_seen[g]) begin
         idle_toggles++;
         monitor_error($sformatf("gated clock %s toggled %0d times in the idle window, %0d cycles in",

@@ -506,6 +506,7 @@ class rpk_tests_power extends rpk_tests_keys;
     rpk_key rsa;
     logic [7:0] status;
     int windows_before;
+    longint unsigned edges[rpk_pkg::NumGates];
 
     test_start();
     fw_ring_setup(0, 3, 1);
@@ -535,6 +536,22 @@ class rpk_tests_power extends rpk_tests_keys;
     zeroize(0, 1, 0, status);
     fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("idle_all: ZEROIZE status 0x%02h", status));
     power_hold_idle(windows_before, "ZEROIZE");
+
+    // Scan mode holds every gate open
+    drive_slot();
+    test_en = 1;
+    wait_cycles(4);
+    power_gate_snapshot(edges);
+    wait_cycles(100);
+    for (int g = 0; g < int'(rpk_pkg::NumGates); g++)
+      fw_check(u_toggle.edges_of(g) - edges[g] == 100, $sformatf(
+               "idle_all: gated clock %s ran %0d times in 100 cycles with test_en high",
+               u_toggle.gate_name(g), u_toggle.edges_of(g) - edges[g]));
+    drive_slot();
+    test_en = 0;
+    wait_cycles(8);
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 256, 0, 1));
+    power_run_idle(1, "MODMUL after test_en");
 
     fw_finish("idle_all");
   endtask
