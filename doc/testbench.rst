@@ -443,8 +443,10 @@ of these hold:
 * no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.
 
 A window closed by one of the writes above opens again 32 cycles later.
-Any gated-clock edge inside a window is an error naming the gate. The
-monitor also follows every pair step of a ``MODEXP_PUB`` job from its
+Any gated-clock edge inside a window is an error naming the gate. While
+``rst_n`` is low every gate must be open, so from the second cycle of a
+reset a cycle without an edge on some gate is an error too. The monitor
+also follows every pair step of a ``MODEXP_PUB`` job from its
 handshake to the next handshake, or to the eighth idle cycle of the pair.
 A step with ``step.mont1.en`` low in which ``enable[GATE_MONT1]`` is never
 low is an error. Tests read ``windows``, ``window``, ``window_length``,

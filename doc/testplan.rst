@@ -310,7 +310,9 @@ of ``rpk_tb``, which also watch every other test.
        ``MODEXP_SEC``, ``KEY_LOAD``, ``RSA_CRT_PRIV``, ``ZEROIZE``), each
        followed by 332 idle cycles with APB reads only. After each job the
        toggle monitor must have opened exactly one idle window of at least
-       284 cycles with no gated clock edge.
+       284 cycles with no gated clock edge. Then ``test_en`` is held high for
+       100 cycles, in which every gated clock must have 100 edges, and a
+       ``MODMUL`` after it must be right and leave an idle window again.
    * - ``gate_modexp``
      - 84
      - ``MODEXP_PUB`` with e = 5 at 64, 256, 1,024 and 2,048 bits and eight
