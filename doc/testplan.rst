@@ -332,7 +332,7 @@ of ``rpk_tb``, which also watch every other test.
    * - ``clear_abort_public``
      - 86
      - Eight 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs, the first aborted
-       3 cycles after the doorbell (before its descriptor arrives) and the
+       in the cycle after the doorbell (before its descriptor arrives) and the
        others 1,800 to 10,800 cycles after it. Every ``ABORTED`` record must
        find the unit buffers and the working half zero (*Ruacana-PKE
        interface*, section Abort).

@@ -56,8 +56,8 @@ module rpk_toggle_monitor
   logic [AxiAw-1:0] record_addr = '0;
   bit              aw_is_record[$];
   bit              job_open = 0;
-  bit              record_done = 0;  // a record's B returned since reset
-  longint unsigned quiet_cycles = 0;  // cycles with no job, no work and no waking write
+  bit              record_done = 0;  // a record's B returned since the last sign of a new job
+  longint unsigned quiet_cycles = 0;  // cycles since the record's B or test_en low
   bit              window = 0;
 
   // Window statistics for the tests
@@ -157,7 +157,10 @@ module rpk_toggle_monitor
         end
       end
 
-      if (job_open || work || arvalid || awvalid || test_en || waking_write()) begin
+      // A doorbell can start a job that an abort ends before its fetch, so
+      // only the next record's response opens a window after one
+      if (work || arvalid || awvalid || waking_write()) record_done = 0;
+      if (job_open || !record_done || test_en) begin
         quiet_cycles = 0;
         window = 0;
       end else if (record_done) begin

@@ -728,7 +728,7 @@ class rpk_tests_power extends rpk_tests_keys;
       race_write_now(fw_ring_reg(1, FwProd), 32'(fw_prod[1]), doorbell);
       foreach (fw_pending[1][k]) fw_pending[1][k].doorbell_cycle = doorbell;
       // The first abort lands before the descriptor has arrived
-      race_write_at(doorbell + (i == 0 ? 64'd3 : 64'(300 + 1500 * i)), fw_ring_reg(1, FwAbort), 32'h1,
+      race_write_at(doorbell + (i == 0 ? 64'd1 : 64'(300 + 1500 * i)), fw_ring_reg(1, FwAbort), 32'h1,
                     abort_access);
       race_wait_inactive(1);
       wait_cycles(16);
