@@ -331,9 +331,11 @@ of ``rpk_tb``, which also watch every other test.
        ``OK``, must find every unit buffer and the working half zero.
    * - ``clear_abort_public``
      - 86
-     - Eight 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs, the first aborted
-       in the cycle after the doorbell (before its descriptor arrives) and the
-       others 1,800 to 10,800 cycles after it. Every ``ABORTED`` record must
+     - Ten 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs, each after a
+       finished 512-bit ``MODMUL`` that leaves words in the unit buffers. Six
+       are aborted 1 to 6
+       cycles after the doorbell (around the descriptor fetch request) and
+       four 1,500 to 6,000 cycles after it. Every ``ABORTED`` record must
        find the unit buffers and the working half zero (*Ruacana-PKE
        interface*, section Abort).
 

@@ -710,6 +710,8 @@ class rpk_tests_power extends rpk_tests_keys;
     rpk_model_pkg::rpk_job job;
     longint unsigned doorbell, abort_access;
     int checks_before, dirty_before;
+    bit done, started;
+    logic [31:0] value;
 
     test_start();
     race_monitor_start();
@@ -717,23 +719,38 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_ring_setup(1, 3, 0);
     checks_before = u_clear.aborted_checks;
     dirty_before  = u_clear.aborted_dirty;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 10; i++) begin
+      longint unsigned offset = i < 6 ? 64'(i + 1) : 64'(1500 * (i - 5));
+      rpk_pkg::record_t record;
+
+      // A finished job leaves its words in the unit buffers
+      fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 512, 0, 1));
+      fw_run(1, TestJobTimeout);
       test_wait_idle(TestJobTimeout);
+
       job = test_random_job(i % 2 ? 8'(rpk_pkg::OP_MODEXP_PUB) : 8'(rpk_pkg::OP_MODMUL), 1024,
                             128, 1);
       job.may_abort = 1;
       job.output_undefined = 1;
       fw_post(1, job);
-      fw_allow_write(job.desc.addr_out, 64'(job.desc.len_out));
       race_write_now(fw_ring_reg(1, FwProd), 32'(fw_prod[1]), doorbell);
       foreach (fw_pending[1][k]) fw_pending[1][k].doorbell_cycle = doorbell;
-      // The first abort lands before the descriptor has arrived
-      race_write_at(doorbell + (i == 0 ? 64'd1 : 64'(300 + 1500 * i)), fw_ring_reg(1, FwAbort), 32'h1,
-                    abort_access);
+      race_write_at(doorbell + offset, fw_ring_reg(1, FwAbort), 32'h1, abort_access);
       race_wait_inactive(1);
       wait_cycles(16);
-      fw_check_ring(1);
+
+      // An abort ahead of the job's start only disables the ring
+      fw_read(fw_ring_reg(1, FwCons), value);
+      started = int'(value[9:0]) != job.index;
+      record = key_record(job);
+      $display("NOTE clear_abort_public: abort %0d cycles after the doorbell, %s", abort_access - doorbell,
+               started ? rpk_model_pkg::status_name(record.status) : "before the job started");
+      if (started) fw_check_ring(1);
       fw_ring_enable(1, 1);
+      if (!started) begin
+        fw_wait_ring(1, TestJobTimeout, done);
+        if (done) fw_check_ring(1);
+      end
     end
     race_monitor_on = 0;
     fw_check(u_clear.aborted_checks > checks_before, "clear_abort_public: no ABORTED record checked");
