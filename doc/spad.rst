@@ -196,7 +196,7 @@ is empty. Every word that was taken has then been written, the header is
 not, and the host sweeps the slot.
 
 When the whole stream passed, the port writes zeros over the rest of the
-slot, from word 2 + the stream length up to word 255, so that a shorter key
+slot, from word 1 + the stream length up to word 255, so that a shorter key
 never leaves words of an earlier, longer key behind it. It then writes the
 header at word 0 and pulses ``done`` with ``ok`` high. The tail takes at
 least 30 cycles (256 - 1 - 225 for an RSA key at s = 64).
@@ -205,17 +205,18 @@ The header follows ``slot_header_t``. The prime bit is written only for an
 EXP key and the e bit length only for an RSA key, so both are 0 otherwise,
 and ``key.ebits`` is 0 after an EXP load.
 
-The bit length of e is found in two stages from the staging register,
-because a 64-bit priority encoder followed by the header multiplexer is too
-long for one 2.5 ns cycle. The first stage registers the top set bit and a
-nonzero flag of each 16-bit piece, and the second picks the top nonzero
+The bit length of e is found in two register stages after the staging
+register, so the 64-bit priority encoder never shares a cycle with the
+header and bank multiplexers. The first stage registers the top set bit and
+a nonzero flag of each 16-bit piece, and the second picks the top nonzero
 piece. e is followed by at least five more words, so the result is ready
 long before the header is written.
 
 An abort (``key.abort``, a level held by the host until ``done``) gates
 ``km_ready`` and the vault write port at once, drops the staging register
 and gives ``done`` with ``ok`` low in the next cycle, with ``km_req`` low
-from that cycle on. A word staged in the abort cycle is never written. The
+from that cycle on. A word held in the staging register during the abort
+cycle is never written. The
 tail and header writes stop the same way. ``key.abort`` has no effect while
 the port is idle or in its ``done`` cycle.
 
@@ -223,6 +224,48 @@ While ``rst_n`` is low, ``km_req`` and ``km_ready`` are held low by
 ``rst_n`` itself, and every port flop is reset, so a reset in mid-stream
 drops the load without ``done``. ``km_req`` is also masked until
 ``sweep.boot_done``, so a load started during the reset sweep waits for it.
+
+Clearing of key words
+---------------------
+
+Registers that carry key words hold them only while they are in use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``seq_rdata_q``, ``dma_rdata_q``
+     - The word being returned in its ``rvalid`` cycle, zero in every other
+       cycle and in reset.
+   * - ``stage_data_q``
+     - The staged key word until its vault write is granted, then zero. It is
+       also zeroed by an abort and by reset.
+   * - ``piece_nonzero_q``, ``piece_top_q``
+     - Derived from e in the cycle after e is staged, zero otherwise.
+
+Each SRAM macro keeps the last word it read on its output until its next
+read. A vault bank that has returned a word to the sequencer therefore
+reads ``ZeroRow`` (bank row 1,023, which holds words 254 and 255 of slot 7)
+in its first cycle with no sweep, key write or sequencer request, and its
+output is zero from the next cycle on. The scrub read takes no grant away
+from any port, because it runs only on an idle bank. Every slot's words 254
+and 255 stay zero after the reset sweep, because the longest stream ends at
+slot word 225, the tail clear writes only zeros above the stream and the
+vault takes no sequencer writes. Reset also requests a scrub, which runs once
+the reset sweep has left the bank, so a word read before the reset does not
+stay on the output.
+
+We assume that a write leaves the macro output unchanged, as the behavioral
+model of ``rpk_ram_sp`` does. If the ASAP7 macro updates its output on a
+write, a key write or a sweep leaves the old contents of the written row on
+the output. The last row of a sweep and of a key load's tail clear is the
+zero row of the slot, but the header write of a load leaves the previous
+header of that slot on the bank 2 output until the next read.
+
+The working banks get no scrub read, because no row of the working half is
+known to be zero. Their outputs keep the last word read by the DMA or the
+sequencer, which is not a key word but may be a value derived from one.
 
 Assertions
 ----------
@@ -245,7 +288,11 @@ Assertions
 * ``key.start`` only while idle, ``busy`` high from the cycle after the start
   up to ``done``, one ``done`` per start, and ``ok`` low after an abort,
 * key-port vault writes only on banks 2 and 3, only inside the slot of the
-  running load, and none in or after an abort cycle of that load.
+  running load, and none in or after an abort cycle of that load,
+* ``seq_port.rdata`` and ``dma_port.rdata`` zero without ``rvalid``, the
+  staging register zero while it is empty, only zeros written to
+  ``ZeroRow`` of the vault banks, and scrub reads only on vault banks, only
+  of ``ZeroRow`` and never together with another source.
 
 Unit testbench
 --------------
@@ -282,7 +329,10 @@ After a failed load it must hold the taken words and the old contents
 elsewhere, and after an abort the last taken word may hold either value.
 Failed and aborted loads are followed by a slot sweep, as the host does.
 Every word taken from the key manager is remembered, and any of them seen
-on the DMA read data fails the run.
+on the DMA read data fails the run. Read data on both ports must be zero
+without ``rvalid``. The vault is read back downwards, so that the last reads
+return headers and key words, and two cycles after every read back both
+vault bank outputs must be zero (read by hierarchical name).
 
 The testbench does not cover the ASAP7 macro mapping of ``rpk_ram_sp``, and
 it does not sweep the vault in the middle of a load, which the host never
