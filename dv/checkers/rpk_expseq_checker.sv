@@ -76,6 +76,7 @@ module rpk_expseq_checker
     if (!rst_n) job_open <= 1'b0;
     else if (job_start) job_open <= 1'b1;
     else if (job_done) job_open <= 1'b0;
+    else if (job_abort && job_idle) job_open <= 1'b1;  // clear without a routine
   end
 
   a_start_while_idle :

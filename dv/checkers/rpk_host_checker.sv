@@ -259,8 +259,8 @@ module rpk_host_checker
   assert property (job_start |-> job_idle);
   a_start_pulse :
   assert property (job_start |=> !job_start);
-  a_job_abort_started :
-  assert property (job_abort |-> seq_started_q);
+  a_job_abort_open :
+  assert property (job_abort |-> job_open_q);
   a_job_abort_held :
   assert property (job_abort && !job_done |=> job_abort);
 

@@ -410,6 +410,11 @@ module rpk_expseq
             timeout_on_q  <= (job.trng_timeout != '0);
             timeout_last_q <= job.trng_timeout - 1'b1;
             exit_done_q   <= 1'b1;
+          end else if (job.abort && !done_q) begin
+            // An abort outside a routine still clears every unit buffer.
+            state_q       <= SEQ_DRAIN;
+            exit_status_q <= ST_ABORTED;
+            exit_done_q   <= 1'b1;
           end
         end
 

@@ -579,7 +579,9 @@ module rpk_host_sched
       // The routine reads the timeout for the whole job, so it is taken once.
       if (seq_start) trng_timeout_q <= entropy_timeout;
 
-      if (abort_hit && seq_running_q && !job.done) job_abort_q <= 1'b1;
+      // Every abort clears the unit buffers, so the sequencer is aborted
+      // also before it starts or after it ends, and then runs its clear alone.
+      if (abort_hit) job_abort_q <= 1'b1;
       else if (job.done) job_abort_q <= 1'b0;
 
       if (start_job) key_issued_q <= 1'b0;

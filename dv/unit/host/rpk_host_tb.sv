@@ -290,6 +290,10 @@ module rpk_host_tb
         end else begin
           seq_count <= seq_count - 1;
         end
+      end else if (seq.abort && !seq.done) begin
+        seq.done   <= 1'b1;
+        seq.status <= ST_ABORTED;
+        seq_aborts++;
       end
     end
   end
