@@ -115,11 +115,19 @@ sweep to end. The seeds below are those of the ``make test`` list.
        a base sharing a factor with N and for base 0, N = 3, one-word moduli,
        even modulus, modulus shorter and longer than ``bits``, check order,
        zero-length operands, ``MODINV`` of 0, 1, N-1 and of a shared factor).
-       Then four descriptors that must run (reserved fields set, all six
+       Then descriptors that must run: reserved fields set, all six
        defined flags on ``MODEXP_PUB``, an unused operand with a bad address,
-       an operand ending at byte 2^40 - 1), and 34 decode rejects on a
-       secure and on a non-secure ring. The rejects must read exactly their
-       descriptors and write exactly their records.
+       an operand ending at byte 2^40 - 1, ``MODEXP_SEC`` with the flags it
+       does not use and with 0^0, ``ZEROIZE`` with every other field out of
+       range, and ``ZEROIZE`` with ``ALL``. Three ``MODEXP_SEC`` jobs with
+       the exponent in memory must run on a non-secure ring. Last come 49
+       decode rejects on a secure ring and 53 on a non-secure ring. They
+       cover every row of the decode table except ``SLOT_MISMATCH``, which
+       needs a loaded key. ``KEY_LOAD`` and ``ZEROIZE`` that would pass
+       decode are posted on the non-secure ring only. Each reject
+       carries the status the decode table gives it on each ring, and the
+       model must agree. The rejects must read exactly their descriptors and
+       write exactly their records.
    * - ``dma``
      - seeds 42, 142
      - Byte offsets 0 to 15 for every operand and the output. Operand lengths
@@ -147,7 +155,10 @@ sweep to end. The seeds below are those of the ``make test`` list.
    * - ``rings``
      - seeds 44, 144
      - Register reset values, unmapped offsets, writes to read-only
-       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``). Wrap
+       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``).
+       ``ENTROPY_TIMEOUT`` reads 0 after reset from both sides, takes a
+       secure write of any 32-bit value, is read back by both sides, and
+       refuses a non-secure or partial-strobe write with ``PSLVERR``. Wrap
        and phase over four passes of a four-entry ring. Doorbells at or above
        the entry count. Locked fields while enabled. ``SIZE`` clearing the
        indices and phase. Non-secure access to a secure ring, non-secure
@@ -165,7 +176,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
        sent, the memory port reset too, then reset of an idle block. While
        ``rst_n`` is low no AXI valid may be high. In the first cycle after
        reset no AXI valid is high, ``km_req``, ``km_ready``, ``trng_ready``
-       and ``pready`` are low, and an APB read of ``ID`` works. Registers read their reset values, ``STATUS.SWEEP`` is
+       and ``pready`` are low, and an APB read of ``ID`` works. Registers
+       read their reset values (``ENTROPY_TIMEOUT``, set before each reset,
+       reads 0), ``STATUS.SWEEP`` is
        set, no descriptor is fetched before the sweep ends, and a job then
        runs normally.
    * - ``naf_density_part``
@@ -183,7 +196,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
      - About 200 random jobs on all four rings at once, in epochs. Each epoch
        gives every ring up to eight jobs (never more than the ring holds),
        posted in chunks with doorbells at random times so the rings overlap.
-       The mix is ``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` with moduli of 2
+       The mix is ``MODMUL``, ``MODEXP_PUB``, ``MODEXP_SEC`` with the
+       exponent in memory, ``MODINV`` and ``ZEROIZE`` of one slot or of all
+       slots (``PRIVILEGE`` on a non-secure ring), with moduli of 2
        to 4,096 bits (45 % up to 128 bits, 8 % above 1,536, which run
        ``MODMUL`` only), operand and output lengths anywhere in their legal
        range, byte offsets 0 to 15, 4 KiB crossings, random defined flags,
@@ -329,10 +344,11 @@ addresses before ``ACTIVE`` falls, is already in ``rings``.
 Known issues and gaps
 ---------------------
 
-* The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
-  ``ZEROIZE``) is not in this build, so only its decode rejects are tested.
-  The TRNG, key-manager and Q-Channel ports are not exercised, apart from
-  their idle outputs after reset.
+* ``corner`` and ``stress`` load no key, so ``RSA_CRT_PRIV`` and
+  ``MODEXP_SEC`` with ``SLOT_EXP`` appear there only as decode rejects, and
+  a ``KEY_LOAD`` that passes decode is never posted, because it would wait
+  for a key stream. Slot jobs and key loads are in the key and secret
+  tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
   change inside the block. They watch the AXI and APB ports each cycle, aim
   each write from the record's AW handshake and find the event cycle from

@@ -213,30 +213,39 @@ package rpk_model_pkg;
     static function logic [7:0] decode(rpk_desc d, bit secure);
       logic [7:0] op = d.opcode;
       bit slot_exp = d.flags[FlagSlotExp];
+      bit blind = d.flags[FlagBlind];
+      bit memory_exp;
       int unsigned s;
       int unsigned max_len;
 
       if (!(op inside {[8'h01 : 8'h07]})) return 8'(ST_BAD_OPCODE);
       if (d.flags[7:6] != 0) return 8'(ST_BAD_FLAGS);
+      if (op == 8'(OP_MODEXP_SEC) && blind && !slot_exp) return 8'(ST_BAD_FLAGS);
 
       if (!secure && (op == 8'(OP_KEY_LOAD) || op == 8'(OP_ZEROIZE) ||
                       op == 8'(OP_RSA_CRT_PRIV) || (op == 8'(OP_MODEXP_SEC) && slot_exp)))
         return 8'(ST_PRIVILEGE);
 
-      // Every slot is empty in this build
+      // The model keeps no slot table, so every slot reads as empty
       if (op == 8'(OP_RSA_CRT_PRIV) || (op == 8'(OP_MODEXP_SEC) && slot_exp))
         return 8'(ST_SLOT_EMPTY);
-      if (op == 8'(OP_MODEXP_SEC) || op == 8'(OP_KEY_LOAD) || op == 8'(OP_ZEROIZE))
-        return 8'(ST_UNSUPPORTED);
+
+      if (op == 8'(OP_ZEROIZE)) return 8'(ST_OK);
+      if (op == 8'(OP_KEY_LOAD)) begin
+        if (!d.flags[FlagKeyExp] && (d.bits < 128 || d.bits > 4096)) return 8'(ST_BAD_SIZE);
+        if (d.bits < 2 || d.bits > 4096) return 8'(ST_BAD_SIZE);
+        return 8'(ST_OK);
+      end
 
       // Sizes
+      memory_exp = op == 8'(OP_MODEXP_PUB) || (op == 8'(OP_MODEXP_SEC) && !slot_exp);
       if (d.bits < 2 || d.bits > 4096) return 8'(ST_BAD_SIZE);
       s = ceil_div(d.bits, 64);
       max_len = 8 * s;
-      if (op == 8'(OP_MODEXP_PUB) && (d.ebits < 1 || d.ebits > 4096)) return 8'(ST_BAD_SIZE);
+      if (memory_exp && (d.ebits < 1 || d.ebits > 4096)) return 8'(ST_BAD_SIZE);
       if (d.len_a > max_len) return 8'(ST_BAD_SIZE);
       if (op == 8'(OP_MODMUL) && d.len_b > max_len) return 8'(ST_BAD_SIZE);
-      if (op == 8'(OP_MODEXP_PUB) && d.len_b > 8 * ceil_div(d.ebits, 64)) return 8'(ST_BAD_SIZE);
+      if (memory_exp && d.len_b > 8 * ceil_div(d.ebits, 64)) return 8'(ST_BAD_SIZE);
       if (d.len_n < 1 || d.len_n > max_len) return 8'(ST_BAD_SIZE);
       if (d.len_out < ceil_div(d.bits, 8) || d.len_out > max_len) return 8'(ST_BAD_SIZE);
 
@@ -257,6 +266,11 @@ package rpk_model_pkg;
 
       x.status = decode(d, secure);
       if (x.status != 8'(ST_OK)) begin
+        x.products_known  = 1;
+        x.products1_known = 1;
+        return x;
+      end
+      if (d.opcode == 8'(OP_KEY_LOAD) || d.opcode == 8'(OP_ZEROIZE)) begin
         x.products_known  = 1;
         x.products1_known = 1;
         return x;
@@ -289,6 +303,10 @@ package rpk_model_pkg;
           x.products1 = x.naf_weight + (x.rerun ? rpk_bn_popcount(e_hex) : 0);
           x.products1_known = 1;
         end
+        8'(OP_MODEXP_SEC): begin
+          e_hex = rpk_bn_mask_bits(b_hex, int'(d.ebits));
+          x.result_hex = rpk_bn_mod_exp(a_hex, e_hex, n_hex);
+        end
         8'(OP_MODINV): begin
           if (rpk_bn_cmp(rpk_bn_gcd(a_hex, n_hex), "1") != 0) begin
             x.status = 8'(ST_NOT_INVERTIBLE);
@@ -297,7 +315,7 @@ package rpk_model_pkg;
             if (x.result_hex == "") $fatal(1, "model: no inverse of %s with gcd 1", a_hex);
           end
         end
-        default: x.status = 8'(ST_UNSUPPORTED);
+        default: $fatal(1, "model: no prediction for opcode %s", opcode_name(d.opcode));
       endcase
 
       if (x.status == 8'(ST_OK) && !hex_to_bytes(x.result_hex, int'(d.len_out), x.out))

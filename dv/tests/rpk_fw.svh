@@ -9,6 +9,7 @@ localparam logic [11:0] FwRegId = 12'h000;
 localparam logic [11:0] FwRegCaps = 12'h004;
 localparam logic [11:0] FwRegStatus = 12'h008;
 localparam logic [11:0] FwRegIrqSummary = 12'h00c;
+localparam logic [11:0] FwRegEntropyTimeout = 12'h010;
 localparam logic [11:0] FwDescBaseLo = 12'h00;
 localparam logic [11:0] FwDescBaseHi = 12'h04;
 localparam logic [11:0] FwCplBaseLo = 12'h08;

@@ -5,6 +5,8 @@ localparam longint unsigned TestSweepTimeout = 5_000;
 class rpk_tests extends rpk_fw;
 
   rpk_model_pkg::rpk_job test_rejects[$];
+  rpk_pkg::status_e test_reject_status[$];
+  rpk_pkg::status_e test_reject_status_nonsecure[$];
 
   function string test_case_path(string name);
     string dir;
@@ -87,7 +89,7 @@ class rpk_tests extends rpk_fw;
     int elen = (ebits + 7) / 8;
     fw_random_modulus(bits, n);
     fw_random_below(n, len, a);
-    if (opcode == 8'(rpk_pkg::OP_MODEXP_PUB)) begin
+    if (opcode == 8'(rpk_pkg::OP_MODEXP_PUB) || opcode == 8'(rpk_pkg::OP_MODEXP_SEC)) begin
       b = {};
       for (int i = 0; i < elen; i++) b.push_back(8'($urandom));
     end else if (opcode == 8'(rpk_pkg::OP_MODMUL)) begin
@@ -178,11 +180,10 @@ class rpk_tests extends rpk_fw;
 
   // CORNER CASES AND DECODE REJECTS
   function rpk_model_pkg::rpk_job test_reject_base(logic [7:0] opcode);
-    rpk_model_pkg::rpk_job job = fw_job(
-        opcode, 128, (opcode == 8'(rpk_pkg::OP_MODEXP_PUB)) ? 17 : 0
-    );
+    bit memory_exp = opcode == 8'(rpk_pkg::OP_MODEXP_PUB) || opcode == 8'(rpk_pkg::OP_MODEXP_SEC);
+    rpk_model_pkg::rpk_job job = fw_job(opcode, 128, memory_exp ? 17 : 0);
     job.desc.len_a = 16;
-    job.desc.len_b = (opcode == 8'(rpk_pkg::OP_MODEXP_PUB)) ? 3 : 16;
+    job.desc.len_b = memory_exp ? 3 : 16;
     job.desc.len_n = 16;
     job.desc.len_out = 16;
     job.desc.addr_a = 64'h00_3000_0000;
@@ -192,101 +193,190 @@ class rpk_tests extends rpk_fw;
     return job;
   endfunction
 
-  // Adds a reject candidate to test_rejects and returns it for changes
-  function rpk_model_pkg::rpk_job test_reject(string name, logic [7:0] opcode);
+  // Adds a reject candidate to test_rejects with the status the decode
+  // table gives on a secure and on a non-secure ring, and returns it for
+  // changes
+  function rpk_model_pkg::rpk_job test_reject(string name, logic [7:0] opcode,
+                                              rpk_pkg::status_e secure_status,
+                                              rpk_pkg::status_e nonsecure_status);
     rpk_model_pkg::rpk_job job = test_reject_base(opcode);
     job.name = name;
     test_rejects.push_back(job);
+    test_reject_status.push_back(secure_status);
+    test_reject_status_nonsecure.push_back(nonsecure_status);
     return job;
   endfunction
 
-  // Descriptors that decode must reject, for a secure (1) or non-secure ring
+  // Descriptors that decode must reject, for a secure (1) or non-secure ring.
+  // The model must give each the status listed with it.
   function void test_reject_jobs(bit secure, output rpk_model_pkg::rpk_job jobs[$]);
     rpk_model_pkg::rpk_job j;
     logic [7:0] mm = 8'(rpk_pkg::OP_MODMUL);
     logic [7:0] pub = 8'(rpk_pkg::OP_MODEXP_PUB);
+    logic [7:0] sec = 8'(rpk_pkg::OP_MODEXP_SEC);
+    logic [7:0] crt = 8'(rpk_pkg::OP_RSA_CRT_PRIV);
     logic [7:0] inv = 8'(rpk_pkg::OP_MODINV);
+    logic [7:0] load = 8'(rpk_pkg::OP_KEY_LOAD);
+    logic [7:0] zero = 8'(rpk_pkg::OP_ZEROIZE);
+    rpk_pkg::status_e bad_opcode = rpk_pkg::ST_BAD_OPCODE;
+    rpk_pkg::status_e bad_flags = rpk_pkg::ST_BAD_FLAGS;
+    rpk_pkg::status_e privilege = rpk_pkg::ST_PRIVILEGE;
+    rpk_pkg::status_e slot_empty = rpk_pkg::ST_SLOT_EMPTY;
+    rpk_pkg::status_e bad_size = rpk_pkg::ST_BAD_SIZE;
+    rpk_pkg::status_e bad_address = rpk_pkg::ST_BAD_ADDRESS;
     test_rejects = {};
+    test_reject_status = {};
+    test_reject_status_nonsecure = {};
 
     // opcode and flags
-    void'(test_reject("opcode_00", 8'h00));
-    void'(test_reject("opcode_08", 8'h08));
-    j = test_reject("opcode_ff_flags", 8'hff);
+    void'(test_reject("opcode_00", 8'h00, bad_opcode, bad_opcode));
+    void'(test_reject("opcode_08", 8'h08, bad_opcode, bad_opcode));
+    j = test_reject("opcode_ff_flags", 8'hff, bad_opcode, bad_opcode);
     j.desc.flags = 8'hc0;
-    j = test_reject("flags_6", mm);
+    j = test_reject("flags_6", mm, bad_flags, bad_flags);
     j.desc.flags = 8'h40;
-    j = test_reject("flags_7_bits_0", pub);
+    j = test_reject("flags_7_bits_0", pub, bad_flags, bad_flags);
     j.desc.flags = 8'h80;
     j.desc.bits = 0;
+    j = test_reject("key_load_flags_7", load, bad_flags, bad_flags);
+    j.desc.flags = 8'h80;
+    j = test_reject("zeroize_all_flags_6", zero, bad_flags, bad_flags);
+    j.desc.flags = 8'h48;
+    j = test_reject("modexp_sec_blind", sec, bad_flags, bad_flags);
+    j.desc.flags = 8'h01;
+    j = test_reject("modexp_sec_blind_verify_bits_0", sec, bad_flags, bad_flags);
+    j.desc.flags = 8'h03;
+    j.desc.bits = 0;
 
-    // privileged and missing opcodes
-    void'(test_reject("key_load", 8'(rpk_pkg::OP_KEY_LOAD)));
-    void'(test_reject("zeroize", 8'(rpk_pkg::OP_ZEROIZE)));
-    j = test_reject("zeroize_all", 8'(rpk_pkg::OP_ZEROIZE));
-    j.desc.flags = 8'h08;
-    j = test_reject("rsa_crt", 8'(rpk_pkg::OP_RSA_CRT_PRIV));
+    // privilege, then empty slots, since no key is loaded
+    j = test_reject("rsa_crt", crt, slot_empty, privilege);
     j.desc.slot = 3;
     j.desc.flags = 8'h03;
-    j = test_reject("modexp_sec_slot", 8'(rpk_pkg::OP_MODEXP_SEC));
+    j = test_reject("rsa_crt_bits_0", crt, slot_empty, privilege);
+    j.desc.slot = 0;
+    j.desc.bits = 0;
+    j = test_reject("rsa_crt_addr_a_bit63", crt, slot_empty, privilege);
+    j.desc.slot = 6;
+    j.desc.addr_a = 64'h8000_0000_0000_0000;
+    j = test_reject("modexp_sec_slot", sec, slot_empty, privilege);
     j.desc.flags = 8'h04;
     j.desc.slot = 7;
-    void'(test_reject("modexp_sec", 8'(rpk_pkg::OP_MODEXP_SEC)));
-    j = test_reject("key_load_bits_0", 8'(rpk_pkg::OP_KEY_LOAD));
+    j = test_reject("modexp_sec_slot_blind", sec, slot_empty, privilege);
+    j.desc.flags = 8'h05;
+    j.desc.slot = 1;
+    j = test_reject("modexp_sec_slot_ebits", sec, slot_empty, privilege);
+    j.desc.flags = 8'h04;
+    j.desc.slot = 2;
+    j.desc.ebits = 17;
+    j.desc.addr_out = 64'h0001_0000_0000_0000;
+
+    // key loads and zeroization. A KEY_LOAD or ZEROIZE that passes decode
+    // runs on a secure ring, so those are posted on non-secure rings only.
+    if (!secure) begin
+      void'(test_reject("key_load", load, rpk_pkg::ST_OK, privilege));
+      j = test_reject("key_load_exp", load, rpk_pkg::ST_OK, privilege);
+      j.desc.flags = 8'h30;
+      void'(test_reject("zeroize", zero, rpk_pkg::ST_OK, privilege));
+      j = test_reject("zeroize_all", zero, rpk_pkg::ST_OK, privilege);
+      j.desc.flags = 8'h08;
+    end
+    j = test_reject("key_load_bits_0", load, bad_size, privilege);
     j.desc.bits = 0;
+    j = test_reject("key_load_bits_64", load, bad_size, privilege);
+    j.desc.bits = 64;
+    j = test_reject("key_load_bits_127", load, bad_size, privilege);
+    j.desc.bits = 127;
+    j = test_reject("key_load_bits_4097", load, bad_size, privilege);
+    j.desc.bits = 4097;
+    j = test_reject("key_load_exp_bits_1", load, bad_size, privilege);
+    j.desc.flags = 8'h10;
+    j.desc.bits = 1;
+    j = test_reject("key_load_exp_bits_4097", load, bad_size, privilege);
+    j.desc.flags = 8'h30;
+    j.desc.bits = 4097;
 
     // sizes
-    j = test_reject("bits_0", mm);
+    j = test_reject("bits_0", mm, bad_size, bad_size);
     j.desc.bits = 0;
-    j = test_reject("bits_1", mm);
+    j = test_reject("bits_1", mm, bad_size, bad_size);
     j.desc.bits = 1;
-    j = test_reject("bits_4097", mm);
+    j = test_reject("bits_4097", mm, bad_size, bad_size);
     j.desc.bits = 4097;
-    j = test_reject("bits_8191", mm);
+    j = test_reject("bits_8191", mm, bad_size, bad_size);
     j.desc.bits = 8191;
-    j = test_reject("ebits_0", pub);
+    j = test_reject("ebits_0", pub, bad_size, bad_size);
     j.desc.ebits = 0;
-    j = test_reject("ebits_4097", pub);
+    j = test_reject("ebits_4097", pub, bad_size, bad_size);
     j.desc.ebits = 4097;
-    j = test_reject("exp_len_over_ebits", pub);
+    j = test_reject("exp_len_over_ebits", pub, bad_size, bad_size);
     j.desc.len_b = 9;
-    j = test_reject("len_a_17", mm);
-    j.desc.len_a = 17;
-    j = test_reject("len_b_17", mm);
-    j.desc.len_b = 17;
-    j = test_reject("inv_len_a", inv);
-    j.desc.len_a = 16'hffff;
-    j = test_reject("len_n_0", mm);
+    j = test_reject("modexp_sec_ebits_0", sec, bad_size, bad_size);
+    j.desc.ebits = 0;
+    j = test_reject("modexp_sec_ebits_4097", sec, bad_size, bad_size);
+    j.desc.ebits = 4097;
+    j = test_reject("modexp_sec_exp_len_over_ebits", sec, bad_size, bad_size);
+    j.desc.len_b = 9;
+    j = test_reject("modexp_sec_len_n_0", sec, bad_size, bad_size);
     j.desc.len_n = 0;
-    j = test_reject("len_n_17", mm);
+    j = test_reject("len_a_17", mm, bad_size, bad_size);
+    j.desc.len_a = 17;
+    j = test_reject("len_b_17", mm, bad_size, bad_size);
+    j.desc.len_b = 17;
+    j = test_reject("inv_len_a", inv, bad_size, bad_size);
+    j.desc.len_a = 16'hffff;
+    j = test_reject("len_n_0", mm, bad_size, bad_size);
+    j.desc.len_n = 0;
+    j = test_reject("len_n_17", mm, bad_size, bad_size);
     j.desc.len_n = 17;
-    j = test_reject("len_out_15", mm);
+    j = test_reject("len_out_15", mm, bad_size, bad_size);
     j.desc.len_out = 15;
-    j = test_reject("len_out_17", mm);
+    j = test_reject("len_out_17", mm, bad_size, bad_size);
     j.desc.len_out = 17;
-    j = test_reject("len_out_under_bits", mm);
+    j = test_reject("len_out_under_bits", mm, bad_size, bad_size);
     j.desc.bits = 100;
     j.desc.len_out = 12;
 
     // addresses
-    j = test_reject("addr_a_bit40", mm);
+    j = test_reject("addr_a_bit40", mm, bad_address, bad_address);
     j.desc.addr_a = 64'h0000_0100_0000_0000;
-    j = test_reject("addr_b_bit63", mm);
+    j = test_reject("addr_b_bit63", mm, bad_address, bad_address);
     j.desc.addr_b = 64'h8000_0000_0000_0000;
-    j = test_reject("addr_b_last_byte", pub);
+    j = test_reject("addr_b_last_byte", pub, bad_address, bad_address);
     j.desc.addr_b = 64'h0000_00ff_ffff_fffe;
-    j = test_reject("addr_n_last_byte", mm);
+    j = test_reject("addr_n_last_byte", mm, bad_address, bad_address);
     j.desc.addr_n = 64'h0000_00ff_ffff_fff8;
-    j = test_reject("addr_out_bit50", inv);
+    j = test_reject("addr_out_bit50", inv, bad_address, bad_address);
     j.desc.addr_out = 64'h0004_0000_0000_0000;
-    j = test_reject("addr_out_last_byte", mm);
+    j = test_reject("addr_out_last_byte", mm, bad_address, bad_address);
     j.desc.addr_out = 64'h0000_00ff_ffff_fff1;
+    j = test_reject("modexp_sec_addr_b_bit40", sec, bad_address, bad_address);
+    j.desc.addr_b = 64'h0000_0100_0000_0000;
+    j = test_reject("modexp_sec_addr_n_last_byte", sec, bad_address, bad_address);
+    j.desc.addr_n = 64'h0000_00ff_ffff_fff8;
 
     // size is checked before address
-    j = test_reject("size_before_address", mm);
+    j = test_reject("size_before_address", mm, bad_size, bad_size);
     j.desc.len_out = 8;
     j.desc.addr_a = 64'hffff_ffff_ffff_0000;
 
-    foreach (test_rejects[i]) test_rejects[i].secure = secure;
+    foreach (test_rejects[i]) begin
+      logic [7:0] listed;
+      logic [7:0] model;
+      test_rejects[i].secure = secure;
+      listed = 8'(secure ? test_reject_status[i] : test_reject_status_nonsecure[i]);
+      model = rpk_model_pkg::rpk_model::decode(test_rejects[i].desc, secure);
+      fw_check(model == listed && listed != 8'(rpk_pkg::ST_OK), $sformatf(
+               "reject %s (secure %0d): model decode gives %s, the decode table %s",
+               test_rejects[i].name,
+               secure,
+               rpk_model_pkg::status_name(
+                   model
+               ),
+               rpk_model_pkg::status_name(
+                   listed
+               )
+               ));
+    end
     jobs = test_rejects;
   endfunction
 
@@ -295,7 +385,9 @@ class rpk_tests extends rpk_fw;
   function void test_accept_jobs(output rpk_model_pkg::rpk_job jobs[$]);
     rpk_model_pkg::rpk_job j;
     rpk_model_pkg::byte_q_t n, a, b;
+    rpk_model_pkg::byte_q_t none;
     jobs = {};
+    none = {};
 
     fw_random_modulus(128, n);
     fw_random_below(n, 16, a);
@@ -332,6 +424,40 @@ class rpk_tests extends rpk_fw;
     fw_mem_write(j.desc.addr_a, a);
     j.name = "operand_at_top_of_space";
     jobs.push_back(j);
+
+    // Flags that MODEXP_SEC does not use are ignored
+    j = fw_job(8'(rpk_pkg::OP_MODEXP_SEC), 128, 70);
+    fw_place(j, a, '{8'hc3, 8'h01, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h01}, n, 16, 3, 5,
+             7, 9);
+    j.desc.flags = 8'h3a;
+    j.name = "modexp_sec_unused_flags";
+    jobs.push_back(j);
+
+    j = fw_job(8'(rpk_pkg::OP_MODEXP_SEC), 128, 9);
+    fw_place(j, none, none, n, 16, 0, 0, 1, 2);
+    j.name = "modexp_sec_zero_pow_zero";
+    jobs.push_back(j);
+
+    // ZEROIZE checks no descriptor field
+    j = fw_job(8'(rpk_pkg::OP_ZEROIZE), 8191, 8191);
+    j.desc.flags = 8'h37;
+    j.desc.slot = 5;
+    j.desc.len_a = '1;
+    j.desc.len_b = '1;
+    j.desc.len_n = '1;
+    j.desc.len_out = '1;
+    j.desc.addr_a = '1;
+    j.desc.addr_b = 64'h8000_0000_0000_0000;
+    j.desc.addr_n = 64'h0000_0100_0000_0000;
+    j.desc.addr_out = 64'h0000_00ff_ffff_ffff;
+    j.desc.reserved_word0 = '1;
+    j.name = "zeroize_fields_ignored";
+    jobs.push_back(j);
+
+    j = fw_job(8'(rpk_pkg::OP_ZEROIZE), 0);
+    j.desc.flags = 8'h08;
+    j.name = "zeroize_all";
+    jobs.push_back(j);
   endfunction
 
   task test_corner();
@@ -350,6 +476,19 @@ class rpk_tests extends rpk_fw;
     foreach (rejects[i]) jobs.push_back(rejects[i]);
     test_run_jobs(0, jobs, TestJobTimeout);
 
+    // MODEXP_SEC with the exponent in memory needs no privilege
+    test_wait_idle(TestJobTimeout);
+    fw_ring_setup(1, 3, 0);
+    fw_clear_logs("corner");
+    for (int i = 0; i < 3; i++) begin
+      rpk_model_pkg::rpk_job job;
+      job = test_random_job(8'(rpk_pkg::OP_MODEXP_SEC), 64 * (i + 1) - 3, 40 * i + 1, i == 1);
+      job.name = $sformatf("modexp_sec_nonsecure_%0d", i);
+      fw_post(1, job);
+    end
+    fw_run(1, TestJobTimeout);
+    fw_check_attrs(1, "non-secure MODEXP_SEC");
+
     // Decode rejects read only their descriptor and write only their record
     for (int secure = 1; secure >= 0; secure--) begin
       int ring = secure ? 2 : 3;
@@ -358,6 +497,7 @@ class rpk_tests extends rpk_fw;
       fw_clear_logs("corner");
       test_reject_jobs(secure[0], rejects);
       count = rejects.size();
+      $display("NOTE corner: %0d decode rejects on ring %0d (secure %0d)", count, ring, secure);
       foreach (rejects[i]) fw_post(ring, rejects[i]);
       fw_run(ring, TestJobTimeout);
 
@@ -857,8 +997,30 @@ class rpk_tests extends rpk_fw;
                      "RING_STATUS reset value");
       fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h3, "CTRL reset value");
     end
-    fw_read_expect(12'h010, 1, 1, 0, '1, "unmapped global offset");
+    fw_read_expect(12'h014, 1, 1, 0, '1, "unmapped global offset");
     fw_read_expect(12'h0fc, 1, 1, 0, '1, "unmapped global offset");
+
+    // ENTROPY_TIMEOUT: every access reads it, only a secure access writes it
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'h0, '1, "ENTROPY_TIMEOUT reset value");
+    fw_read_expect(FwRegEntropyTimeout, 0, 0, 32'h0, '1, "ENTROPY_TIMEOUT non-secure read");
+    fw_write_expect(FwRegEntropyTimeout, 32'h0000_0400, 0, 1, "ENTROPY_TIMEOUT non-secure write");
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'h0, '1,
+                   "ENTROPY_TIMEOUT after a non-secure write");
+    fw_write_expect(FwRegEntropyTimeout, 32'hdead_beef, 1, 0, "ENTROPY_TIMEOUT secure write");
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'hdead_beef, '1, "ENTROPY_TIMEOUT secure read back");
+    fw_read_expect(FwRegEntropyTimeout, 0, 0, 32'hdead_beef, '1,
+                   "ENTROPY_TIMEOUT non-secure read back");
+    fw_write_expect(FwRegEntropyTimeout, 32'h2152_4110, 0, 1,
+                    "ENTROPY_TIMEOUT non-secure write over a value");
+    apb_write_strb(FwRegEntropyTimeout, 32'h0000_0001, 4'b0001, 1, slverr);
+    fw_check(slverr, "partial-strobe write of ENTROPY_TIMEOUT completed without PSLVERR");
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'hdead_beef, '1,
+                   "ENTROPY_TIMEOUT after rejected writes");
+    fw_read_expect(12'h012, 1, 1, 0, '1, "unaligned read of ENTROPY_TIMEOUT");
+    fw_write_expect(FwRegEntropyTimeout, 32'hffff_ffff, 1, 0, "ENTROPY_TIMEOUT all ones");
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'hffff_ffff, '1, "ENTROPY_TIMEOUT all ones");
+    fw_write_expect(FwRegEntropyTimeout, 32'h0, 1, 0, "ENTROPY_TIMEOUT back to 0");
+    fw_read_expect(FwRegEntropyTimeout, 0, 0, 32'h0, '1, "ENTROPY_TIMEOUT back to 0");
     fw_read_expect(fw_ring_reg(0, 12'h30), 1, 1, 0, '1, "unmapped ring offset");
     fw_read_expect(12'h200, 1, 1, 0, '1, "offset above the rings");
     fw_write_expect(FwRegId, 32'h1, 1, 1, "write to ID");
@@ -1102,6 +1264,7 @@ class rpk_tests extends rpk_fw;
       fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h4, 32'h7, {
                      where, ": RING_STATUS after reset"});
     end
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'h0, '1, {where, ": ENTROPY_TIMEOUT after reset"});
     fw_check(u_mem.ar_log.size() == 0 && u_mem.aw_log.size() == 0, $sformatf(
              "%s: AXI request after reset", where));
   endtask
@@ -1177,7 +1340,9 @@ class rpk_tests extends rpk_fw;
 
     test_start();
 
-    // Reset with reads in flight, memory port reset too
+    // Reset with reads in flight, memory port reset too. Each scenario sets
+    // ENTROPY_TIMEOUT first so that the reset has a value to clear.
+    fw_write(FwRegEntropyTimeout, 32'h0001_0000);
     u_mem.set_fixed_latency(100);
     fw_ring_setup(0, 3, 1);
     job = test_dma_job(4096, 512, 512, 512, 512, 3);
@@ -1194,6 +1359,7 @@ class rpk_tests extends rpk_fw;
 
     // Reset with a write burst half sent
     test_wait_idle(TestJobTimeout);
+    fw_write(FwRegEntropyTimeout, 32'h8000_0001);
     u_mem.set_backpressure(60);
     u_mem.set_aw_waits_for_w(1);
     fw_ring_setup(0, 3, 1);
@@ -1221,6 +1387,7 @@ class rpk_tests extends rpk_fw;
 
     // Reset of an idle block, memory port left running
     test_wait_idle(TestJobTimeout);
+    fw_write(FwRegEntropyTimeout, 32'hffff_ffff);
     fw_clear_logs("reset");
     test_reset_under(1, 0, "reset when idle");
     test_reset_job("reset when idle");
@@ -1363,9 +1530,22 @@ class rpk_tests extends rpk_fw;
     s = test_words(bits);
     natural = (bits + 7) / 8;
     pick = $urandom_range(0, 99);
-    if (bits > 1536 || pick < 40) opcode = 8'(rpk_pkg::OP_MODMUL);
-    else if (pick < 75) opcode = 8'(rpk_pkg::OP_MODEXP_PUB);
-    else opcode = 8'(rpk_pkg::OP_MODINV);
+    if (bits > 1536 || pick < 35) opcode = 8'(rpk_pkg::OP_MODMUL);
+    else if (pick < 60) opcode = 8'(rpk_pkg::OP_MODEXP_PUB);
+    else if (pick < 72) opcode = 8'(rpk_pkg::OP_MODEXP_SEC);
+    else if (pick < 94) opcode = 8'(rpk_pkg::OP_MODINV);
+    else opcode = 8'(rpk_pkg::OP_ZEROIZE);
+
+    // ZEROIZE reads and writes nothing, so its lengths stay 0 and an abort
+    // opens no output area
+    if (opcode == 8'(rpk_pkg::OP_ZEROIZE)) begin
+      job = fw_job(opcode, bits);
+      job.desc.slot = 3'($urandom_range(0, 7));
+      job.desc.flags = $urandom_range(0, 1) ? 8'h08 : 8'h00;
+      if ($urandom_range(0, 9) == 0) job.desc.flags = 8'($urandom_range(0, 63));
+      job.name = $sformatf("stress_ZEROIZE%s", job.desc.flags[rpk_pkg::FlagAll] ? "_ALL" : "");
+      return job;
+    end
 
     // modulus, now and then even or of the wrong length
     fw_random_modulus(bits, n);
@@ -1381,7 +1561,7 @@ class rpk_tests extends rpk_fw;
     ebits = 0;
     if (opcode == 8'(rpk_pkg::OP_MODMUL)) begin
       stress_operand(n, bits, b);
-    end else if (opcode == 8'(rpk_pkg::OP_MODEXP_PUB)) begin
+    end else if (opcode == 8'(rpk_pkg::OP_MODEXP_PUB) || opcode == 8'(rpk_pkg::OP_MODEXP_SEC)) begin
       int len_b;
       if ($urandom_range(0, 9) == 0) ebits = $urandom_range(1, 3);
       else if (bits <= 128) ebits = $urandom_range(1, 256);
