@@ -39,10 +39,11 @@ Where the specification leaves a prediction open, the model makes the
 following choices. A test that disagrees with one of them points at the
 specification as much as at the design.
 
-* ``KEY_LOAD`` and ``ZEROIZE`` on a secure ring give ``UNSUPPORTED``. They
-  name a slot, but the ``SLOT_EMPTY`` check is read as applying only to
-  opcodes that read a key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with
-  ``SLOT_EXP``).
+* ``KEY_LOAD`` and ``ZEROIZE`` name a slot, but the ``SLOT_EMPTY`` and
+  ``SLOT_MISMATCH`` checks are read as applying only to opcodes that read a
+  key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``). The model
+  gives these two opcodes their decode status only. ``KEY_FORMAT`` and the
+  slot contents come from the test.
 * Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
   table also names flags that an opcode does not allow, but no such rule is
   given for the opcodes of this build.
