@@ -77,6 +77,10 @@ minutes, where the class version builds in about a minute.
 * ``fw_check_job`` checks status, phase, index, the bus error fields, the
   counts the model predicts, the cycle bound and the output bytes, and prints
   one ``JOB`` line per job.
+* A record that is not ``ABORTED`` must also count the clear or sweep that
+  its job has to finish first. A ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` that
+  passed decode needs at least 1,024 cycles, whatever its status, and a
+  ``ZEROIZE`` at least 128 cycles for one slot and 1,024 with ``ALL``.
 * ``fw_check_writes`` runs at the end of every test and before any log is
   cleared. Every strobed byte of every W beat must fall in an area some job
   was allowed to write.

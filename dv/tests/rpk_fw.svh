@@ -370,6 +370,17 @@ class rpk_fw;
     return 1;
   endfunction
 
+  // Cycles of the sweep or clear that a job must finish before its record.
+  // An aborted job may have stopped before decode, so it gets no bound.
+  function longint unsigned fw_least_cycles(rpk_model_pkg::rpk_job job, logic [7:0] status);
+    logic [7:0] op = job.desc.opcode;
+    if (status == 8'(rpk_pkg::ST_ABORTED)) return 0;
+    if (rpk_model_pkg::rpk_model::decode(job.desc, job.secure) != 8'(rpk_pkg::ST_OK)) return 0;
+    if (op == 8'(rpk_pkg::OP_MODEXP_SEC) || op == 8'(rpk_pkg::OP_RSA_CRT_PRIV)) return 1024;
+    if (op == 8'(rpk_pkg::OP_ZEROIZE)) return job.desc.flags[rpk_pkg::FlagAll] ? 1024 : 128;
+    return 0;
+  endfunction
+
   function void fw_check_job(rpk_model_pkg::rpk_job job, longint unsigned window);
     rpk_model_pkg::byte_q_t bytes;
     rpk_model_pkg::byte_q_t out;
@@ -378,6 +389,7 @@ class rpk_fw;
     string errors = "";
     logic [7:0] status_expected = x.status;
     bit completed_ok;
+    longint unsigned least;
 
     fw_mem_read(fw_cpl_base[job.ring] + 64'(16 * job.index), 16, bytes);
     record = rpk_model_pkg::record_from_bytes(bytes);
@@ -445,6 +457,9 @@ class rpk_fw;
     // Cycle count lies inside the window the testbench saw
     if (record.cycles == 0 || longint'(record.cycles) > window)
       errors = {errors, $sformatf(" cycles %0d outside 1 to %0d", record.cycles, window)};
+    least = fw_least_cycles(job, record.status);
+    if (longint'(record.cycles) < least)
+      errors = {errors, $sformatf(" cycles %0d shorter than its %0d-cycle clear", record.cycles, least)};
 
     // Product counts
     completed_ok = record.status == 8'(rpk_pkg::ST_OK);
