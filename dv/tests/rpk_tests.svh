@@ -1543,7 +1543,7 @@ class rpk_tests extends rpk_fw;
       job.desc.slot = 3'($urandom_range(0, 7));
       job.desc.flags = $urandom_range(0, 1) ? 8'h08 : 8'h00;
       if ($urandom_range(0, 9) == 0) job.desc.flags = 8'($urandom_range(0, 63));
-      job.name = $sformatf("stress_ZEROIZE%s", job.desc.flags[rpk_pkg::FlagAll] ? "_ALL" : "");
+      job.name = job.desc.flags[rpk_pkg::FlagAll] ? "stress_ZEROIZE_ALL" : "stress_ZEROIZE";
       return job;
     end
 
