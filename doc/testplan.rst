@@ -44,9 +44,6 @@ specification as much as at the design.
   key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``). The model
   gives these two opcodes their decode status only. ``KEY_FORMAT`` and the
   slot contents come from the test.
-* Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
-  table also names flags that an opcode does not allow, but no such rule is
-  given for the opcodes of this build.
 * An operand of length 0 fails the address check only through bits 63:40,
   since it has no last byte.
 * A job rejected at decode or by an operand check ran no product, so both
@@ -616,9 +613,9 @@ Known issues and gaps
   after the abort. At most one abort is made per epoch. Descriptor fetch
   and record write errors are not injected in ``stress``, as ``dma``
   covers them.
-* Reset of the block alone in mid-traffic is not tested. This build never
-  grants quiescence, so the interface allows it only together with the
-  memory port.
+* ``reset`` resets the memory port together with the block whenever AXI
+  traffic is open, because the interface allows a reset of the block alone
+  only after a granted Q-Channel request.
 * The product counts are checked only where the specification fixes them.
   Cycle counts are checked against the window the testbench saw, not
   against a predicted value.
