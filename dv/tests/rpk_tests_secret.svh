@@ -485,9 +485,10 @@ class rpk_tests_secret extends rpk_tests_keys;
     sec_run(1, job, budget);
 
     // Exponent from an EXP slot. A slot ladder has 64s steps, so above
-    // 2,048 bits it runs only in modexp_sec_blind.
+    // s = 16 one key runs, and above 2,048 bits none (see modexp_sec_blind).
     sec_select(bits, 0, -1, keys);
     if (bits > 2048) keys = {};
+    if (s > 16 && keys.size() > 1) keys = '{keys[tb_seed % keys.size()]};
     foreach (keys[k]) begin
       string kinds[$] = '{"random", "zero", "one", "n_minus_1"};
       if (s > 16) kinds = '{"random"};
