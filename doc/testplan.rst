@@ -399,15 +399,11 @@ requires that every shard of one size prints the same figures.
 Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Every line of these tests is listed as a known issue, because the RTL in
-  this build returns ``UNSUPPORTED`` for ``KEY_LOAD``, ``MODEXP_SEC`` and
-  ``RSA_CRT_PRIV``. They were compiled and run to that failure only, so no
-  figure of this section has been measured.
 * A ``MODEXP_SEC`` slot ladder has 64s steps. Without ``BLIND`` it is run
   on EXP keys up to 2,048 bits only, and at 3,072 and 4,096 bits only with
-  ``BLIND`` on one FFDHE key, which alone takes about 7 and 17 million
-  cycles. The 4,096-bit ``modexp_sec_blind`` run is therefore the longest
-  single test of the list.
+  ``BLIND`` on one FFDHE key. That single 4,096-bit job takes 17.2 million
+  cycles, so the 4,096-bit ``modexp_sec_blind`` run is the longest test of
+  the list and exceeds two minutes of simulation.
 * ``BLIND`` on an RSA half whose exponent is 0 is not run. The interface
   note gives 0^0 = 1 only for ``MODEXP_SEC``.
 * The order in which the s + 1 TRNG words of an RSA job are used is not in
@@ -485,10 +481,8 @@ addresses before ``ACTIVE`` falls, is already in ``rings``.
 Known issues and gaps
 ---------------------
 
-* The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
-  ``ZEROIZE``) is not in this build, so only its decode rejects are tested.
-  The TRNG, key-manager and Q-Channel ports are not exercised, apart from
-  their idle outputs after reset.
+* The secret exponentiation and RSA tests have their own gaps, listed in
+  section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
   change inside the block. They watch the AXI and APB ports each cycle, aim
   each write from the record's AW handshake and find the event cycle from

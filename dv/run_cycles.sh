@@ -7,7 +7,9 @@ mkdir -p "$out"
 fail=0
 
 # PRODUCT TIME
-make --no-print-directory -C dv/unit/mont test > "$out/mont.log" 2>&1 || fail=1
+# The unit bench runs from its own directory, so its build folder must be absolute
+make --no-print-directory -C dv/unit/mont test BUILD="$(cd "$2" && pwd)/unit_mont" \
+  > "$out/mont.log" 2>&1 || fail=1
 echo "Modular product, back to back (dv/unit/mont)"
 printf '  %-4s %10s %14s\n' s measured "s^2 + 40"
 grep '^PRODUCT_CYCLES' "$out/mont.log" \
