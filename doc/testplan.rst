@@ -1,5 +1,5 @@
 Ruacana-PKE test plan
-==============
+=====================
 The top-level tests drive ``rpk_top`` the way enclave firmware would. They
 set up rings over APB, place big-endian operands in the AXI memory model,
 write descriptors, ring the doorbell, wait for the consumer index and then
@@ -583,7 +583,6 @@ Known issues and gaps
   a ``KEY_LOAD`` that passes decode is never posted, because it would wait
   for a key stream. Slot jobs and key loads are in the key and secret
   tests.
-=======
 * The secret exponentiation and RSA tests have their own gaps, listed in
   section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
