@@ -1,5 +1,6 @@
 Ruacana-PKE test plan
 =====================
+
 The top-level tests drive ``rpk_top`` the way enclave firmware would. They
 set up rings over APB, place big-endian operands in the AXI memory model,
 write descriptors, ring the doorbell, wait for the consumer index and then
