@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 RANDOM_FILE = ROOT / "build" / "mutants" / "random_source.bin"
 
-UNITS = ["host", "dma", "spad", "mont", "addinv", "expseq"]
+UNITS = ["host", "dma", "spad", "mont", "addinv", "expseq", "pwr"]
 CLASSES = ["control", "datapath"]
 PER_CLASS = 15
 SEED = "ruacana-pke-mutants-1"
@@ -264,6 +264,8 @@ def main():
     parser.add_argument("--append", metavar="SEED",
                         help="draw --per-class more lines per class with a new seed")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
+    parser.add_argument("--replace", metavar="UNIT:CLASS", action="append", default=[],
+                        help="with --append, draw one line of this unit and class instead")
     args = parser.parse_args()
 
     pool = candidates()
@@ -284,7 +286,19 @@ def main():
     old = existing_rows()
     taken = {(r[2], int(r[3])) for r in old}
     pool = [r for r in pool if (r["file"], r["line"]) not in taken]
-    write_rows(draw(pool, args.per_class, random_source(args.append)), len(old) + 1, "a")
+    next_id = max(int(r[0][1:]) for r in old) + 1
+    source = random_source(args.append)
+    if args.replace:
+        # A row whose line is gone leaves the table, and a later draw adds a
+        # line of the same unit and class in its place.
+        chosen = []
+        for item in args.replace:
+            unit, cls = item.split(":")
+            bucket = [r for r in pool if r["unit"] == unit and r["class"] == cls and r not in chosen]
+            chosen.extend(shuf(bucket, 1, source))
+        write_rows(chosen, next_id, "a")
+        return 0
+    write_rows(draw(pool, args.per_class, source), next_id, "a")
     return 0
 
 

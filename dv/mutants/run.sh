@@ -16,7 +16,7 @@ out=$(cd "$out" && pwd)
 bench_command() {
   case $1 in
     mont) echo "make -C dv/unit/mont SOURCES= test" ;;
-    addinv | spad | expseq | host | dma) echo "make -C dv/unit/$1 test" ;;
+    addinv | spad | expseq | host | dma | pwr) echo "make -C dv/unit/$1 test" ;;
   esac
 }
 
@@ -28,6 +28,7 @@ bench_binary() {
     spad) echo build/spad/obj/Vrpk_spad_tb ;;
     host) echo build/host/unit/Vrpk_host_tb ;;
     expseq) echo build/expseq/obj/Vrpk_expseq_tb ;;
+    pwr) echo build/pwr/obj/Vrpk_pwr_tb ;;
     top) echo build/tb/Vrpk_tb ;;
   esac
 }
@@ -42,6 +43,7 @@ bench_passed() {
     spad) grep -q '^RESULT PASS spad_vault_write' "$log" ;;
     host) grep -q '^PASS rpk_host_tb' "$log" ;;
     expseq) ! grep -q 'FAILED\|no summary' "$log" && grep -q 'expseq_random stall=60' "$log" ;;
+    pwr) grep -q '^PASS rpk_pwr_tb' "$log" ;;
   esac
 }
 
