@@ -4,13 +4,14 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and were given only the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. A second reading
-of the plan against the requirements added the cases R14 to R19. Every
-finding is listed below with its failing case, its severity, the fix now in
-the design or the specification, and the test or run that covers it.
+of the plan against the requirements added the cases R14 to R19, and a
+code review of the landed public path added R20 and R21. R22 and R23 were
+found by the top-level tests of the secret path and are kept here because
+they changed a rule. Every finding is listed below with its failing case, its
+severity, the fix now in the design or the specification, and the test or run
+that covers it.
 
-Tests are named as in the test plan (``make sim T=<name>``). A finding whose
-part is not in this build has its rule in the specification and its test in
-the test plan, and says so.
+Tests are named as in the test plan (``make sim T=<name>``).
 
 .. list-table::
    :header-rows: 1
@@ -37,8 +38,10 @@ the test plan, and says so.
      - The plain mode takes a one-word B at any A length up to 64 words and
        streams results over 64 words to the scratchpad. The blinded exponent
        lives in the working half.
-     - The multiplier bench runs the 64 x 1 word plain product to the stream.
-       The blinded jobs are not in this build.
+     - The multiplier bench runs the one-word-B plain product at every s and
+       the 65-word product to the stream. ``modexp_sec_blind`` runs 3,072 and
+       4,096-bit prime slots, and ``rsa_crt_priv`` runs RSA-4096 with
+       ``BLIND``.
    * - R3
      - Forming q = t0*n0' on one of the two 64x64 multipliers gives s + 1
        issues per outer iteration, s^2 + s cycles per product.
@@ -58,7 +61,9 @@ the test plan, and says so.
        would need inverses the RSA budget does not have.
      - medium
      - Verify and r^e use plain binary digits. The C = m*D check is not used.
-     - Not in this build (secret path).
+     - ``rsa_crt_priv`` with ``VERIFY`` for e = 3 and e = 65537, and a key
+       with a wrong dp that must end with ``VERIFY_FAULT`` and no output
+       write. ``rsa2048_cycles`` measures the budget.
    * - R6
      - Newton's iteration from x = N converges to +1/N, so every product
        built on it is wrong.
@@ -71,7 +76,9 @@ the test plan, and says so.
        the digit alone gates the instance while its first result streams out.
      - note
      - An instance is busy until its output pass ends.
-     - ``corner`` runs e = 5. Clock gating is not in this build.
+     - ``gate_modexp`` runs e = 5 and random exponents with the clock-gate
+       monitor, and ``naf_density_part`` checks that ``mont1``'s enable was
+       low on every zero digit.
    * - R8
      - A reset in mid-traffic leaves R beats, W beats and key-stream words
        owed across the reset, and a Q-Channel that leaves reset accepting.
@@ -79,8 +86,9 @@ the test plan, and says so.
      - The AXI port resets with its interconnect port, ``km_req`` drops the
        key stream, and ``qacceptn`` resets low.
      - ``reset`` (reset with reads in flight and a half-sent burst, then an
-       access on every port in the first cycle after reset). Key manager and
-       Q-Channel are not in this build.
+       access on every port in the first cycle after reset), ``reset_ports``
+       (reset in mid-job, mid-``KEY_LOAD``, mid-sweep and in Q_STOPPED) and
+       ``key_load`` (reset in mid-stream).
    * - R9
      - Abort with three accepted AWs of a 33-beat store and only the open
        burst completed leaves two AWs without data.
@@ -94,8 +102,8 @@ the test plan, and says so.
      - high
      - A slot header with type and s, checked at decode before any key word
        is read.
-     - Not in this build. Decode already rejects every slot use with
-       ``SLOT_EMPTY`` (``corner``).
+     - ``slot_reject`` runs every opcode against every slot type and a wrong
+       size and checks the status, no AXI write and zero product counts.
    * - R11
      - An abort that arrives after the OK record was issued overwrites it
        or writes a second record at the next index.
@@ -109,7 +117,7 @@ the test plan, and says so.
      - medium
      - A zero exponent is detected during the blinding add and 1 is selected
        in constant time.
-     - Not in this build (secret path).
+     - ``modexp_sec_blind`` runs base 0 and 1 against exponent 0 and 1.
    * - R13
      - The target runs at full size do not fit in CI.
      - high
@@ -126,8 +134,7 @@ the test plan, and says so.
      - A slot exponent always runs over all s stored words, and a descriptor
        that uses a slot exponent must give ``ebits`` = 0, or it is rejected
        with ``BAD_SIZE``.
-     - Not in this build. The rule is in the specification, and the test plan
-       lists the case.
+     - ``slot_reject`` (``ebits`` not 0 on a slot exponent).
    * - R15
      - A ``KEY_LOAD`` into a full slot is aborted after n, e and p were
        written. The slot holds a mix of two keys and is still marked full,
@@ -137,8 +144,9 @@ the test plan, and says so.
      - The slot is marked empty before the first write of a ``KEY_LOAD`` or
        ``ZEROIZE``, marked full only after every load check passes, and an
        abort finishes the slot's sweep before the ``ABORTED`` record.
-     - Not in this build. The rule is in the specification, and the test plan
-       lists the case.
+     - ``key_load`` (abort and reset in mid-stream, then a good load into the
+       same slot) and ``zeroize`` (abort of a ``ZEROIZE``, read-back of the
+       swept words).
    * - R16
      - Abort while a store's AWVALID is high and AWREADY low, with a
        subordinate that waits for WVALID before AWREADY. Only accepted AWs
@@ -166,9 +174,8 @@ the test plan, and says so.
      - ``qactive`` includes the raw ``psel``, a request is denied during an
        APB transfer, and ``pready`` stays low between transfers, so an access
        waits for the clock.
-     - Not in this build (Q-Channel). ``pready`` is already low between
-       transfers. The rule is in the specification, and the test plan lists
-       the case with a stopped clock.
+     - ``qch`` (a doorbell written in Q_STOPPED raises ``qactive`` and runs
+       after the exit, and a request during an APB transfer is denied).
    * - R19
      - A key with q > p, for example p = 11, q = 13, m_p = 0, m_q = 12.
        Garner's subtraction m_p - m_q wraps and the result is right modulo q
@@ -176,5 +183,44 @@ the test plan, and says so.
      - high
      - m_q is reduced modulo p with Montgomery products before the
        subtraction.
-     - Not in this build. The rule is in the specification, and the test plan
-       lists keys with p and q swapped.
+     - ``rsa_crt_priv`` runs keys with p < q and with p > q.
+   * - R20
+     - A secret job is aborted while the pair or the add/inv unit clears
+       its buffers. The clear stops halfway and leaves key-derived words for
+       the next job, which may come from a non-secure ring. An abort before
+       the sequencer starts leaves the buffers of the previous job.
+     - high
+     - Both clears run to their end whatever arrives, and the record waits
+       for them. Every abort reaches the sequencer, which runs the clear of
+       every unit buffer also when no routine runs. The holding registers
+       that carried key words are cleared too.
+     - ``clear_abort`` and ``clear_abort_public`` with the clear monitor,
+       which reads every unit buffer at the record AW of every secret job and
+       every ``ABORTED`` record. The pair and add/inv benches abort inside
+       their clears.
+   * - R21
+     - The RSA-2048 figure is read from the record, whose count starts at
+       the descriptor fetch request, not at the doorbell.
+     - medium
+     - The testbench measures from the doorbell's APB write to the record's
+       AW handshake, and the interface note gives the span of the record's
+       count.
+     - ``rsa2048_cycles`` prints both figures, and ``make cycles`` shows
+       them.
+   * - R22
+     - In the CRT halves the low and high halves of the base, and m_q with
+       q > p, can exceed p. Used as the streamed A operand of a Montgomery
+       product they break the bound T < 2N after an outer iteration.
+     - high
+     - Such values enter as B, which only has to be below R. A is always
+       below the modulus.
+     - The multiplier checker asserts T < 2N after every outer iteration in
+       every top-level test. ``key_load`` and ``rsa_crt_priv`` run keys whose
+       base halves exceed p.
+   * - R23
+     - ``km_req`` cannot fall in the cycle after an abort write, because the
+       abort passes the scheduler before it reaches the key port.
+     - note
+     - ``km_req`` falls at most four cycles after the abort write, and the
+       words taken meanwhile are dropped.
+     - ``key_load`` (abort in mid-stream).

@@ -69,9 +69,10 @@ Modular product
 ---------------
 
 With ``cfg.plain = 0`` an instance computes A * B * R^-1 mod N with
-R = 2^(64s), s = ``len_a`` (1 to 64). A and B must be below N, and the
-result is below N. The B operand comes from P, from Q or is the constant 1
-(``cfg.bsrc``).
+R = 2^(64s), s = ``len_a`` (1 to 64). A must be below N and B below R, and
+the result is below N. A enters every outer iteration whole, so it alone
+keeps T below 2N after each of them. The B operand comes from P, from Q or
+is the constant 1 (``cfg.bsrc``).
 
 A step runs in three parts:
 
