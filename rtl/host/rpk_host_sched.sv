@@ -255,6 +255,7 @@ module rpk_host_sched
   logic    [         1:0] final_resp_q;
   logic    [         1:0] final_resp_d;
   logic                   outcome;
+  logic                   units_clear;  // a secret job ends before its routine
   logic                   sweep_work_q;
   logic                   sweep_work_d;
   logic                   sweep_slot_q;
@@ -302,6 +303,7 @@ module rpk_host_sched
     key_start          = 1'b0;
     record_done        = 1'b0;
     outcome            = 1'b0;
+    units_clear        = 1'b0;
     final_status_d     = final_status_q;
     final_write_d      = final_write_q;
     final_resp_d       = final_resp_q;
@@ -384,6 +386,7 @@ module rpk_host_sched
         end else if (!cmd_valid_q && (pending_q == '0)) begin
           if (error_seen_q) begin
             outcome        = 1'b1;
+            units_clear    = class_secret;
             final_status_d = ST_BUS_ERROR;
             final_write_d  = error_write_q;
             final_resp_d   = error_resp_q;
@@ -458,8 +461,9 @@ module rpk_host_sched
         end
       end
 
+      // A unit clear still running keeps the sweep and so the record back.
       S_SWEEP_REQ: begin
-        if (!sweep.busy) begin
+        if (!sweep.busy && !job_abort_q) begin
           sweep_issue = 1'b1;
           state_d     = S_SWEEP_WAIT;
           if (sweep_slot_d) begin
@@ -579,9 +583,10 @@ module rpk_host_sched
       // The routine reads the timeout for the whole job, so it is taken once.
       if (seq_start) trng_timeout_q <= entropy_timeout;
 
-      // Every abort clears the unit buffers, so the sequencer is aborted
-      // also before it starts or after it ends, and then runs its clear alone.
-      if (abort_hit) job_abort_q <= 1'b1;
+      // Every abort, and a secret job that ends before its routine, clears the
+      // unit buffers. The sequencer is then aborted outside a routine and
+      // runs its clear alone.
+      if (abort_hit || units_clear) job_abort_q <= 1'b1;
       else if (job.done) job_abort_q <= 1'b0;
 
       if (start_job) key_issued_q <= 1'b0;
