@@ -292,14 +292,15 @@ package rpk_pkg;
     logic [SlotAw-1:0] h;
     s = SlotAw'(words);
     h = SlotAw'(half_words(words));
+    // Shifts and adds only, so that synthesis builds no multiplier.
     unique case (field)
       KF_N:    return SlotAw'(1);
       KF_E:    return SlotAw'(1) + s;
       KF_P:    return (kind == KEY_RSA) ? SlotAw'(2) + s : '0;
       KF_Q:    return (kind == KEY_RSA) ? SlotAw'(2) + s + h : '0;
-      KF_DP:   return (kind == KEY_RSA) ? SlotAw'(2) + s + 2 * h : '0;
-      KF_DQ:   return (kind == KEY_RSA) ? SlotAw'(2) + s + 3 * h : '0;
-      KF_QINV: return (kind == KEY_RSA) ? SlotAw'(2) + s + 4 * h : '0;
+      KF_DP:   return (kind == KEY_RSA) ? SlotAw'(2) + s + (h << 1) : '0;
+      KF_DQ:   return (kind == KEY_RSA) ? SlotAw'(2) + s + (h << 1) + h : '0;
+      KF_QINV: return (kind == KEY_RSA) ? SlotAw'(2) + s + (h << 2) : '0;
       default: return '0;
     endcase
   endfunction
@@ -307,9 +308,11 @@ package rpk_pkg;
   // Words of a KEY_LOAD stream
   function automatic logic [SlotAw-1:0] key_stream_words(key_type_e kind, logic [LenW-1:0] words);
     logic [SlotAw-1:0] s;
+    logic [SlotAw-1:0] h;
     s = SlotAw'(words);
-    if (kind == KEY_RSA) return s + SlotAw'(1) + 5 * SlotAw'(half_words(words));
-    return 2 * s;
+    h = SlotAw'(half_words(words));
+    if (kind == KEY_RSA) return s + SlotAw'(1) + (h << 2) + h;
+    return s << 1;
   endfunction
 
 endpackage
