@@ -37,8 +37,27 @@ record. One clock (400 MHz target on ASAP7), one synchronous reset.
   round-robin scheduling, locked ring configuration while a job is open,
   per-ring interrupt status and enable, and per-ring abort with the record's
   AW as the commit point.
-- Opcodes `MODMUL`, `MODEXP_PUB` and `MODINV`, with every decode and operand
-  check of the specification.
+- Every opcode of the specification: `MODMUL`, `MODEXP_PUB`, `MODINV`,
+  `MODEXP_SEC`, `RSA_CRT_PRIV`, `KEY_LOAD` and `ZEROIZE`, with every decode
+  and operand check.
+- Eight hardware-only key slots (RSA and EXP layouts with a header word),
+  loaded only from the key-manager port with its length, `km_last`, parity
+  and top-word checks, and cleared by `ZEROIZE`, by a failed or aborted load
+  and by reset. Decode checks privilege, slot state, type and size before
+  any key word is read, and key words reach only the arithmetic units' own
+  buffers.
+- `MODEXP_SEC` on a Montgomery ladder with `mont0` making R0 and `mont1`
+  R1, where the exponent bit selects only the B sources. The exponent comes
+  from memory or from an EXP slot. `BLIND` on a prime EXP slot adds
+  x + r(N-1), and 0^0 still gives 1 through a constant-time select.
+- `RSA_CRT_PRIV` with both CRT halves on ladders, p and q in either order,
+  Garner recombination, `BLIND` (base blinding by r^e with r^-1 mod n on the
+  add/inv unit in parallel with the ladders, and 64-bit exponent blinding of
+  each half) and `VERIFY` (s^e mod n against m, `VERIFY_FAULT` and no
+  output write on a mismatch).
+- TRNG port pulled on demand, with the `ENTROPY_TIMEOUT` register. Every
+  secret job and every abort clears every arithmetic unit buffer and the
+  working half before its record, and no abort cuts a clear short.
 - `MODEXP_PUB` uses Reitwiesner's minimal signed-digit recoding on the fly,
   right to left, with the squaring on `mont0` and the accumulator multiply on
   `mont1` in the same step, and C*D^-1 at the end. It reruns in plain binary
@@ -52,9 +71,11 @@ record. One clock (400 MHz target on ASAP7), one synchronous reset.
   any byte alignment and length, 4 KiB-safe bursts, error reporting into the
   record, and an abort that drains every transaction, including an AW that
   was never accepted.
-
-The secret-key operations, the key vault's load port, the TRNG port and
-power control are not in this build (see Known issues).
+- Power control with one clock gate per unit below the host (DMA,
+  scratchpad, operand file, `mont0`, `mont1`, add/inv unit, sequencer), and
+  the AMBA Q-Channel handshake. The block leaves reset in Q_STOPPED, grants
+  quiescence only when no job, AXI transaction, sweep or APB transfer is
+  open, and denies it otherwise.
 
 ## Documents
 
@@ -62,7 +83,7 @@ power control are not in this build (see Known issues).
   status codes. This is the specification the tests are written from.
 - `doc/design_review.rst`: the review findings with their fixes and tests.
 - `doc/host.rst`, `doc/dma.rst`, `doc/spad.rst`, `doc/mont.rst`,
-  `doc/addinv.rst`, `doc/expseq.rst`: unit notes.
+  `doc/addinv.rst`, `doc/expseq.rst`, `doc/power.rst`: unit notes.
 - `doc/testbench.rst`, `doc/testplan.rst`, `doc/mutants.rst`,
   `doc/synthesis.rst`: verification and implementation notes.
 - `sw/rpk_regs.h`: the register header for firmware.
@@ -134,24 +155,37 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. None of them is a listed failing test: every test in
 `dv/tests/test_list.txt` passes.
 
-- The secret path is not built: `MODEXP_SEC`, `RSA_CRT_PRIV`, `KEY_LOAD` and
-  `ZEROIZE`, blinding, verification, the key-slot loading and the TRNG port.
-  Decode ends a job that names a slot with `SLOT_EMPTY` and the other secret
-  opcodes with `UNSUPPORTED`. `km_req`, `km_ready` and `trng_ready` are held
-  low. The RSA-2048 cycle target and the constant-time target are therefore
-  not measured, and the key-slot scoreboard has no key words to check.
-- Power control is not built. There is no clock gating, so the idle-toggle
-  target and the gating of `mont1` on zero digits are not measured. The
-  Q-Channel denies every request, `qacceptn` leaves reset high instead of in
-  Q_STOPPED, and `qactive` is always high. A reset of the block alone is
-  therefore not allowed, and it is not tested.
-- The rules that already bind the secret path and the Q-Channel (full-length
-  slot exponents, slot state on an aborted `KEY_LOAD` or `ZEROIZE`, p and q
-  in either order, a doorbell while the clock is stopped) are in the
-  interface note and the review table but have no test yet.
+- Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
+  ordering and of the key firewall do not exist.
+- Timing is from synthesis only, before placement, at the slow corner,
+  setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
+  gate-level check have not been run. Some register arrays inside the units
+  are mapped to flops rather than register-file macros.
+- `.ci/run` takes well over the ten minutes it aims at. The secret-path
+  tests at 2,048 to 4,096 bits run 7 to 17 million cycles each, and the
+  mutants rebuild their unit testbenches.
+- Constant time is checked for equal counts within each shard of
+  `constant_time` in `make test`. Equality across the shards is checked only
+  by `make cycles`.
+- `MODEXP_SEC` on an EXP slot without `BLIND` runs in the tests only up to
+  2,048 bits, and a key with a wrong dp is not run with `BLIND` and without
+  `VERIFY`, whose result depends on the blinding factor.
+- After an abort, the 64x64 product registers and the last stages of the
+  multipliers' N-side pipeline keep words of the aborted product until the
+  unit clear that follows. None of them reaches an output.
+- The SRAM output latches of the working-half banks are not scrubbed after
+  a secret job, and it is not confirmed whether a write updates the ASAP7
+  macro's output, which would leave the previous header word of a slot on
+  the bank 2 output after a `KEY_LOAD`. The vault banks are scrubbed with a
+  read of a row that holds only zeros.
+- A TRNG word offered in the cycle in which an entropy timeout is detected
+  may be taken and dropped.
+- An abort that lands during the final unit clear of a secret job gives an
+  `ABORTED` record although the result may already be in the output area,
+  as the interface note allows.
 - A plain product's low words leave with the output pass after the last
   outer iteration, not as each outer iteration finishes. The results are the
-  same, and no routine of this build uses plain products.
+  same.
 - Below s = 11 a modular product takes 12s + 11 cycles (11 per outer
   iteration), one cycle per iteration above the plan's estimate of 2L + 2.
 - The record's cycle count adds the DMA's fixed delay from a RECORD command
@@ -160,15 +194,5 @@ weakness. None of them is a listed failing test: every test in
 - An abort that lands after the scheduler picked a job but before its
   descriptor was read still ends the job with an `ABORTED` record, so the
   descriptor counts as consumed without having been read.
-- An abort of the Montgomery pair during its buffer clear would leave the
-  buffers partly cleared. The sequencer never does this, and no test covers
-  it.
-- Timing is from synthesis only, before placement, at the slow corner,
-  setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
-  gate-level check have not been run. Some register arrays inside the units
-  are mapped to flops rather than register-file macros.
-- Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
-  ordering and of the key firewall do not exist.
-- `.ci/run` takes about 16 minutes on an idle 8-core machine against the ten
-  it aims at. The 30 mutants take about 11 of them, because each rebuilds
-  its unit testbench.
+- The equivalence route of the mutant runner describes the scratchpad
+  without its key port, so a scratchpad row could not use it. No row does.
