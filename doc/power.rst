@@ -217,9 +217,8 @@ enable follows the rule above, which closes every gate in Q_STOPPED and
 opens every gate in reset.
 
 The top-level tests (``make test``) run with every gate in place and the
-checker bound. In this build no top-level test issues a Q-Channel request,
-and the testbench's controller model keeps ``qreqn`` high, so the top level
-exercises only the exit from Q_STOPPED after each reset.
+checker bound. The testbench's own Q-Channel, reset, idle and gating tests
+are listed in the Ruacana-PKE test plan.
 
 Limits
 ------
