@@ -158,8 +158,9 @@ the third rising edge after it.
 Bit 1 of the state is ``qacceptn`` and bit 2 is ``qdeny``, so both outputs
 come straight from flops and cannot glitch. Both are also ANDed with
 ``rst_n``, because with a synchronous reset the state register clears only
-at the first edge of the reset, and the interface note requires ``qacceptn``
-low for the whole reset. ``hold`` is high in reset as well.
+at the first edge of the reset, and ``qacceptn`` must be low for the whole
+reset (Ruacana-PKE interface note, section "Reset"). ``hold`` is high in
+reset as well.
 
 Q_REQUEST lasts exactly one cycle. The answer depends only on ``quiet`` in
 that cycle. The host sees ``hold`` high in the same cycle and starts no job,
@@ -176,9 +177,9 @@ Simulation model of the gate
 
 ``rpk_clock_gate`` maps to ``ICGx1_ASAP7_75t_R`` in synthesis. For
 simulation it is a latch that is transparent while ``clk`` is low, followed
-by an AND with ``clk``. Verilator schedules the latch and the AND with the
-clock triggers, ahead of the non-blocking updates of the edge, so a flop on
-a gated clock and a flop on ``clk`` sample the same values. The unit
+by an AND with ``clk``. Verilator 5.052 schedules the latch and the AND with
+the clock triggers, ahead of the non-blocking updates of the edge, so a flop
+on a gated clock and a flop on ``clk`` sample the same values. The unit
 testbench checks this with a flop per gated clock that samples a counter
 kept on ``clk``, and no change to the wrapper was needed. The latch is the
 only one in the design, and ``syn/elab.sh`` excludes latches inside
