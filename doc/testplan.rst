@@ -254,6 +254,14 @@ sweep to end. The seeds below are those of the ``make test`` list.
        lie in an allowed area, ``CONS`` must only move forward and end at
        ``PROD``, and ``IRQ_STATUS``, ``IRQ_SUMMARY`` (both views) and
        ``irq`` must match the rings that ran.
+   * - ``secret_bus_error``
+     - seed 153 (listed as a known issue)
+     - At 71 and 600 bits, a public ``MODMUL`` that leaves its operands in
+       the unit buffers, then a ``MODEXP_SEC`` on a secure ring whose load
+       of A, B or N, or whose store, gets SLVERR. Each record must say
+       ``BUS_ERROR`` with the right ``bus_write``, must count the 1,024-cycle
+       clear, and the clear monitor must find every unit buffer zero at the
+       record's AW.
    * - ``irq_race``
      - seed 51
      - With a fixed 4-cycle memory, a W1C of ``DONE`` is swept from 3 cycles
@@ -613,6 +621,12 @@ Known issues and gaps
   after the abort. At most one abort is made per epoch. Descriptor fetch
   and record write errors are not injected in ``stress``, as ``dma``
   covers them.
+* A ``MODEXP_SEC`` ended by a load error leaves words in the Montgomery
+  pair's buffers at its record AW, where *Ruacana-PKE interface* (section
+  Secret jobs) requires every unit buffer to be cleared whatever the
+  outcome. ``secret_bus_error`` fails on each load error at 71 and 600 bits
+  and passes on the store errors, and ``stress`` seed 150 fails on one such
+  job. Both lines stay in the list as known issues.
 * ``reset`` resets the memory port together with the block whenever AXI
   traffic is open, because the interface allows a reset of the block alone
   only after a granted Q-Channel request.

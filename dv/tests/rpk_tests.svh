@@ -1452,6 +1452,44 @@ class rpk_tests extends rpk_fw;
     fw_finish($sformatf("naf_density %0d jobs", jobs_total));
   endtask
 
+  // SECRET JOBS ENDED BY A BUS ERROR
+  // A public MODMUL first leaves its operands in the unit buffers, and the
+  // MODEXP_SEC that follows must clear them before its record even though a
+  // load or store error ends it. The clear monitor checks the buffers.
+  task test_secret_bus_error();
+    string areas[4] = '{"a", "b", "n", "out"};
+    int sizes[2] = '{71, 600};
+
+    test_start();
+    fw_ring_setup(0, 3, 1);
+    foreach (sizes[i]) begin
+      foreach (areas[k]) begin
+        rpk_model_pkg::rpk_job job;
+        longint unsigned addr;
+        bit on_write = k == 3;
+
+        fw_post(0, test_random_job(8'(rpk_pkg::OP_MODMUL), sizes[i], 0, 0));
+        job = test_random_job(8'(rpk_pkg::OP_MODEXP_SEC), sizes[i], 64, 0);
+        job.name = $sformatf("modexp_sec_%0d_error_%s", sizes[i], areas[k]);
+        case (k)
+          0: addr = job.desc.addr_a;
+          1: addr = job.desc.addr_b;
+          2: addr = job.desc.addr_n;
+          default: addr = job.desc.addr_out + 64'h2;
+        endcase
+        job.bus_error = 1;
+        job.bus_write = on_write;
+        job.bus_resp = rpk_pkg::RespSlverr;
+        u_mem.add_error(addr, addr, rpk_pkg::RespSlverr, !on_write, on_write);
+        fw_post(0, job);
+        fw_run(0, TestJobTimeout);
+        u_mem.clear_errors();
+      end
+    end
+    fw_check_attrs(0, "secret_bus_error");
+    fw_finish("secret_bus_error");
+  endtask
+
   // RANDOM STRESS
   bit stress_strict_abort;  // no AW or AR backpressure, so a handshake is its request
   bit stress_irq_enable[rpk_pkg::NumRings];
@@ -2628,6 +2666,7 @@ task automatic run_test(input string name);
     "naf_density": tests.test_naf_density(500);
     "naf_density_part": tests.test_naf_density(125);
     "stress": tests.test_stress(200);
+    "secret_bus_error": tests.test_secret_bus_error();
     "irq_race": tests.test_irq_race();
     "doorbell_race": tests.test_doorbell_race();
     default: begin
