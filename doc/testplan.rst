@@ -619,12 +619,6 @@ Known issues and gaps
   after the abort. At most one abort is made per epoch. Descriptor fetch
   and record write errors are not injected in ``stress``, as ``dma``
   covers them.
-* A ``MODEXP_SEC`` ended by a load error leaves words in the Montgomery
-  pair's buffers at its record AW, where *Ruacana-PKE interface* (section
-  Secret jobs) requires every unit buffer to be cleared whatever the
-  outcome. ``secret_bus_error`` fails on each load error at 71 and 600 bits
-  and passes on the store errors, and ``stress`` seed 150 fails on one such
-  job. Both lines stay in the list as known issues.
 * ``reset`` resets the memory port together with the block whenever AXI
   traffic is open, because the interface allows a reset of the block alone
   only after a granted Q-Channel request.

@@ -6,7 +6,10 @@ mkdir -p "$out/units"
 units="mont addinv dma spad host expseq pwr"
 
 for unit in $units; do
-  ( make --no-print-directory -C "dv/unit/$unit" test > "$out/units/$unit.log" 2>&1
+  # Each bench builds into its own default folder, so a BUILD given to the
+  # top-level make must not reach it.
+  ( env -u MAKEFLAGS -u MFLAGS -u BUILD make --no-print-directory -C "dv/unit/$unit" test \
+      > "$out/units/$unit.log" 2>&1
     echo $? > "$out/units/$unit.rc" ) &
 done
 wait
