@@ -468,10 +468,10 @@ of these hold:
 * no APB write reaches a ring's ``CTRL`` or ``PROD``,
 * no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.
 
-After a window is closed by ``work``, a write, an AR or an AW, only the
-next record's write response opens one again, because a doorbell can start
-a job that an abort ends before its descriptor is fetched. After
-``test_en`` falls a window opens again 32 cycles later.
+After one of the writes above, an AR or an AW, only the next record's write
+response opens a window again, because a doorbell can start a job that an
+abort ends before its descriptor is fetched. After ``work`` or ``test_en``
+falls a window opens again 32 cycles later.
 Any gated-clock edge inside a window is an error naming the gate. While
 ``rst_n`` is low every gate must be open, so from the second cycle of a
 reset a cycle without an edge on some gate is an error too. The monitor

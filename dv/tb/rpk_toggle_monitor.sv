@@ -159,8 +159,8 @@ module rpk_toggle_monitor
 
       // A doorbell can start a job that an abort ends before its fetch, so
       // only the next record's response opens a window after one
-      if (work || arvalid || awvalid || waking_write()) record_done = 0;
-      if (job_open || !record_done || test_en) begin
+      if (arvalid || awvalid || waking_write()) record_done = 0;
+      if (job_open || !record_done || work || test_en) begin
         quiet_cycles = 0;
         window = 0;
       end else if (record_done) begin
