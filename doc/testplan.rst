@@ -498,6 +498,35 @@ of ``rpk_tb``, which also watch every other test.
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
 which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
 
+Known issues and gaps in these tests:
+
+* ``clear_abort_public`` fails and is listed as a known issue. An abort
+  that lands before the descriptor has arrived gets its ``ABORTED`` record
+  and the working-half sweep, but the unit buffers keep the words of the
+  previous job (8 words in each operand-file region, the modulus buffer,
+  ``mont0``'s T and T-N and four add/inv buffers after a 512-bit
+  ``MODMUL``). *Ruacana-PKE interface*, section Abort, asks for every unit
+  buffer to be cleared before an ``ABORTED`` record. Aborts after the
+  descriptor has arrived clear every buffer.
+* The toggle monitor counts edges of the gated clocks. A flop in a gated
+  unit that runs on the free clock, or a flop whose clock runs but whose
+  value does not change, is not seen by it.
+* The clear monitor reads the unit buffers and the working half only. The
+  n0' registers, pipeline registers and the DMA buffers are not read.
+* The Q-Channel latency limits (8 cycles from a request to the answer and
+  from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
+  interface* gives the two-flop synchronizer and the one-cycle states but
+  no total, and these runs measured 5 and 6 cycles.
+* A request is not aimed at the single Q_REQUEST cycle, so the rule that no
+  job starts in Q_REQUEST is not tested on its own.
+* The key manager model offers words only while ``km_req`` is high, as the
+  interface asks, so the first-cycle check of the key port is that
+  ``km_req`` and ``km_ready`` stay low while a stream waits. A key manager
+  that offers without ``km_req`` is not modelled.
+* *Ruacana-PKE interface* does not say whether ``qactive`` is high in
+  Q_STOPPED after a reset while the reset sweep waits, so that is not
+  checked. ``STATUS.SWEEP`` is expected to read 1 then, by section Reset.
+
 Cover points
 ------------
 
