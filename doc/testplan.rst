@@ -516,7 +516,8 @@ Known issues and gaps in these tests:
 * The Q-Channel latency limits (8 cycles from a request to the answer and
   from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
   interface* gives the two-flop synchronizer and the one-cycle states but
-  no total, and these runs measured 5 and 6 cycles.
+  no total. ``qch`` in ``make test`` measured 6 cycles for the answer and
+  5 for the exit, with the power unit merged.
 * A request is not aimed at the single Q_REQUEST cycle, so the rule that no
   job starts in Q_REQUEST is not tested on its own.
 * The key manager model offers words only while ``km_req`` is high, as the
