@@ -44,9 +44,6 @@ specification as much as at the design.
   key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``). The model
   gives these two opcodes their decode status only. ``KEY_FORMAT`` and the
   slot contents come from the test.
-* Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
-  table also names flags that an opcode does not allow, but no such rule is
-  given for the opcodes of this build.
 * An operand of length 0 fails the address check only through bits 63:40,
   since it has no last byte.
 * A job rejected at decode or by an operand check ran no product, so both
@@ -110,6 +107,10 @@ minutes, where the class version builds in about a minute.
 * ``fw_check_job`` checks status, phase, index, the bus error fields, the
   counts the model predicts, the cycle bound and the output bytes, and prints
   one ``JOB`` line per job.
+* A record that is not ``ABORTED`` must also count the clear or sweep that
+  its job has to finish first. A ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` that
+  passed decode needs at least 1,024 cycles, whatever its status, and a
+  ``ZEROIZE`` at least 128 cycles for one slot and 1,024 with ``ALL``.
 * ``fw_check_writes`` runs at the end of every test and before any log is
   cleared. Every strobed byte of every W beat must fall in an area some job
   was allowed to write.
@@ -149,11 +150,19 @@ sweep to end. The seeds below are those of the ``make test`` list.
        a base sharing a factor with N and for base 0, N = 3, one-word moduli,
        even modulus, modulus shorter and longer than ``bits``, check order,
        zero-length operands, ``MODINV`` of 0, 1, N-1 and of a shared factor).
-       Then four descriptors that must run (reserved fields set, all six
+       Then descriptors that must run: reserved fields set, all six
        defined flags on ``MODEXP_PUB``, an unused operand with a bad address,
-       an operand ending at byte 2^40 - 1), and 34 decode rejects on a
-       secure and on a non-secure ring. The rejects must read exactly their
-       descriptors and write exactly their records.
+       an operand ending at byte 2^40 - 1, ``MODEXP_SEC`` with the flags it
+       does not use and with 0^0, ``ZEROIZE`` with every other field out of
+       range, and ``ZEROIZE`` with ``ALL``. Three ``MODEXP_SEC`` jobs with
+       the exponent in memory must run on a non-secure ring. Last come 49
+       decode rejects on a secure ring and 53 on a non-secure ring. They
+       cover every row of the decode table except ``SLOT_MISMATCH``, which
+       needs a loaded key. ``KEY_LOAD`` and ``ZEROIZE`` that would pass
+       decode are posted on the non-secure ring only. Each reject
+       carries the status the decode table gives it on each ring, and the
+       model must agree. The rejects must read exactly their descriptors and
+       write exactly their records.
    * - ``dma``
      - seeds 42, 142
      - Byte offsets 0 to 15 for every operand and the output. Operand lengths
@@ -181,7 +190,10 @@ sweep to end. The seeds below are those of the ``make test`` list.
    * - ``rings``
      - seeds 44, 144
      - Register reset values, unmapped offsets, writes to read-only
-       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``). Wrap
+       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``).
+       ``ENTROPY_TIMEOUT`` reads 0 after reset from both sides, takes a
+       secure write of any 32-bit value, is read back by both sides, and
+       refuses a non-secure or partial-strobe write with ``PSLVERR``. Wrap
        and phase over four passes of a four-entry ring. Doorbells at or above
        the entry count. Locked fields while enabled. ``SIZE`` clearing the
        indices and phase. Non-secure access to a secure ring, non-secure
@@ -199,7 +211,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
        sent, the memory port reset too, then reset of an idle block. While
        ``rst_n`` is low no AXI valid may be high. In the first cycle after
        reset no AXI valid is high, ``km_req``, ``km_ready``, ``trng_ready``
-       and ``pready`` are low, and an APB read of ``ID`` works. Registers read their reset values, ``STATUS.SWEEP`` is
+       and ``pready`` are low, and an APB read of ``ID`` works. Registers
+       read their reset values (``ENTROPY_TIMEOUT``, set before each reset,
+       reads 0), ``STATUS.SWEEP`` is
        set, no descriptor is fetched before the sweep ends, and a job then
        runs normally.
    * - ``naf_density_part``
@@ -217,7 +231,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
      - About 200 random jobs on all four rings at once, in epochs. Each epoch
        gives every ring up to eight jobs (never more than the ring holds),
        posted in chunks with doorbells at random times so the rings overlap.
-       The mix is ``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` with moduli of 2
+       The mix is ``MODMUL``, ``MODEXP_PUB``, ``MODEXP_SEC`` with the
+       exponent in memory, ``MODINV`` and ``ZEROIZE`` of one slot or of all
+       slots (``PRIVILEGE`` on a non-secure ring), with moduli of 2
        to 4,096 bits (45 % up to 128 bits, 8 % above 1,536, which run
        ``MODMUL`` only), operand and output lengths anywhere in their legal
        range, byte offsets 0 to 15, 4 KiB crossings, random defined flags,
@@ -399,15 +415,11 @@ requires that every shard of one size prints the same figures.
 Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Every line of these tests is listed as a known issue, because the RTL in
-  this build returns ``UNSUPPORTED`` for ``KEY_LOAD``, ``MODEXP_SEC`` and
-  ``RSA_CRT_PRIV``. They were compiled and run to that failure only, so no
-  figure of this section has been measured.
 * A ``MODEXP_SEC`` slot ladder has 64s steps. Without ``BLIND`` it is run
   on EXP keys up to 2,048 bits only, and at 3,072 and 4,096 bits only with
-  ``BLIND`` on one FFDHE key, which alone takes about 7 and 17 million
-  cycles. The 4,096-bit ``modexp_sec_blind`` run is therefore the longest
-  single test of the list.
+  ``BLIND`` on one FFDHE key. That single 4,096-bit job takes 17.2 million
+  cycles, so the 4,096-bit ``modexp_sec_blind`` run is the longest test of
+  the list and exceeds two minutes of simulation.
 * ``BLIND`` on an RSA half whose exponent is 0 is not run. The interface
   note gives 0^0 = 1 only for ``MODEXP_SEC``.
 * The order in which the s + 1 TRNG words of an RSA job are used is not in
@@ -597,10 +609,13 @@ addresses before ``ACTIVE`` falls, is already in ``rings``.
 Known issues and gaps
 ---------------------
 
-* The secret path (``MODEXP_SEC``, ``RSA_CRT_PRIV``, ``KEY_LOAD``,
-  ``ZEROIZE``) is not in this build, so only its decode rejects are tested.
-  The TRNG, key-manager and Q-Channel ports are not exercised, apart from
-  their idle outputs after reset.
+* ``corner`` and ``stress`` load no key, so ``RSA_CRT_PRIV`` and
+  ``MODEXP_SEC`` with ``SLOT_EXP`` appear there only as decode rejects, and
+  a ``KEY_LOAD`` that passes decode is never posted, because it would wait
+  for a key stream. Slot jobs and key loads are in the key and secret
+  tests.
+* The secret exponentiation and RSA tests have their own gaps, listed in
+  section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
   change inside the block. They watch the AXI and APB ports each cycle, aim
   each write from the record's AW handshake and find the event cycle from
@@ -626,9 +641,9 @@ Known issues and gaps
   after the abort. At most one abort is made per epoch. Descriptor fetch
   and record write errors are not injected in ``stress``, as ``dma``
   covers them.
-* Reset of the block alone in mid-traffic is not tested. This build never
-  grants quiescence, so the interface allows it only together with the
-  memory port.
+* ``reset`` resets the memory port together with the block whenever AXI
+  traffic is open, because the interface allows a reset of the block alone
+  only after a granted Q-Channel request.
 * The product counts are checked only where the specification fixes them.
   Cycle counts are checked against the window the testbench saw, not
   against a predicted value.
