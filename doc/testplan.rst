@@ -506,6 +506,13 @@ of ``rpk_tb``, which also watch every other test.
        four 1,500 to 6,000 cycles after it. Every ``ABORTED`` record must
        find the unit buffers and the working half zero (*Ruacana-PKE
        interface*, section Abort).
+   * - ``clear_bus_error``
+     - 87
+     - Four ``MODEXP_SEC`` jobs (71 and 512 bits, exponent in memory) with
+       SLVERR or DECERR on the exponent load, each after a finished
+       ``MODMUL`` from a non-secure ring. Each gets ``BUS_ERROR``, and its
+       record must find every unit buffer and the working half zero
+       (*Ruacana-PKE interface*, section Secret jobs).
 
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
 which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
@@ -520,6 +527,12 @@ Known issues and gaps in these tests:
   ``MODMUL``). *Ruacana-PKE interface*, section Abort, asks for every unit
   buffer to be cleared before an ``ABORTED`` record. Aborts after the
   descriptor has arrived clear every buffer.
+* ``clear_bus_error`` fails and is listed as a known issue, and the clear
+  monitor fails ``stress`` seed 150 on the same fault (a 71-bit
+  ``MODEXP_SEC`` with a load error, record AW at cycle 641,361). A secret
+  job that ends on a load bus error sweeps the working half but leaves the
+  previous job's words in the unit buffers, where section Secret jobs asks
+  for every unit buffer to be cleared whatever the outcome.
 * The toggle monitor counts edges of the gated clocks. A flop in a gated
   unit that runs on the free clock, or a flop whose clock runs but whose
   value does not change, is not seen by it.

@@ -760,6 +760,32 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_finish("clear_abort_public");
   endtask
 
+  // A secret job that ends on a bus error must clear as well
+  task test_clear_bus_error();
+    rpk_model_pkg::rpk_job job;
+    int checks_before;
+
+    test_start();
+    fw_ring_setup(0, 3, 1);
+    fw_ring_setup(1, 3, 0);
+    checks_before = u_clear.secret_checks;
+    for (int i = 0; i < 4; i++) begin
+      power_public_after($sformatf("clear_bus_error %0d", i));
+      job = power_sec_job(i < 2 ? 71 : 512, i < 2 ? 71 : 512);
+      job.bus_error = 1;
+      job.bus_write = 0;
+      job.bus_resp = i % 2 ? RespDecerr : RespSlverr;
+      u_mem.add_error(job.desc.addr_b, job.desc.addr_b, job.bus_resp, 1, 0);
+      key_post(0, job);
+      fw_run(0, TestJobTimeout);
+      u_mem.clear_errors();
+    end
+    fw_check(u_clear.secret_checks - checks_before == 4, $sformatf(
+             "clear_bus_error: %0d secret records checked, expected 4",
+             u_clear.secret_checks - checks_before));
+    fw_finish("clear_bus_error");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -773,6 +799,7 @@ task automatic run_test_power(input string name, output bit found);
     "gate_modexp": tests.test_gate_modexp();
     "clear_abort": tests.test_clear_abort();
     "clear_abort_public": tests.test_clear_abort_public();
+    "clear_bus_error": tests.test_clear_bus_error();
     default: found = 0;
   endcase
 endtask
