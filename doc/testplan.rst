@@ -519,14 +519,6 @@ which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
 
 Known issues and gaps in these tests:
 
-* ``clear_abort_public`` fails and is listed as a known issue. An abort
-  that lands before the descriptor has arrived gets its ``ABORTED`` record
-  and the working-half sweep, but the unit buffers keep the words of the
-  previous job (8 words in each operand-file region, the modulus buffer,
-  ``mont0``'s T and T-N and four add/inv buffers after a 512-bit
-  ``MODMUL``). *Ruacana-PKE interface*, section Abort, asks for every unit
-  buffer to be cleared before an ``ABORTED`` record. Aborts after the
-  descriptor has arrived clear every buffer.
 * ``clear_bus_error`` fails and is listed as a known issue, and the clear
   monitor fails ``stress`` seed 150 on the same fault (a 71-bit
   ``MODEXP_SEC`` with a load error, record AW at cycle 641,361). A secret
