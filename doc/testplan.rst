@@ -514,9 +514,38 @@ of ``rpk_tb``, which also watch every other test.
        four 1,500 to 6,000 cycles after it. Every ``ABORTED`` record must
        find the unit buffers and the working half zero (*Ruacana-PKE
        interface*, section Abort).
+   * - ``clear_bus_error``
+     - 87
+     - Four ``MODEXP_SEC`` jobs (71 and 512 bits, exponent in memory) with
+       SLVERR or DECERR on the exponent load, each after a finished
+       ``MODMUL`` from a non-secure ring. Each gets ``BUS_ERROR``, and its
+       record must find every unit buffer and the working half zero
+       (*Ruacana-PKE interface*, section Secret jobs).
 
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
 which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
+
+Known issues and gaps in these tests:
+
+* The toggle monitor counts edges of the gated clocks. A flop in a gated
+  unit that runs on the free clock, or a flop whose clock runs but whose
+  value does not change, is not seen by it.
+* The clear monitor reads the unit buffers and the working half only. The
+  n0' registers, pipeline registers and the DMA buffers are not read.
+* The Q-Channel latency limits (8 cycles from a request to the answer and
+  from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
+  interface* gives the two-flop synchronizer and the one-cycle states but
+  no total. ``qch`` in ``make test`` measured 6 cycles for the answer and
+  5 for the exit, with the power unit merged.
+* A request is not aimed at the single Q_REQUEST cycle, so the rule that no
+  job starts in Q_REQUEST is not tested on its own.
+* The key manager model offers words only while ``km_req`` is high, as the
+  interface asks, so the first-cycle check of the key port is that
+  ``km_req`` and ``km_ready`` stay low while a stream waits. A key manager
+  that offers without ``km_req`` is not modelled.
+* *Ruacana-PKE interface* does not say whether ``qactive`` is high in
+  Q_STOPPED after a reset while the reset sweep waits, so that is not
+  checked. ``STATUS.SWEEP`` is expected to read 1 then, by section Reset.
 
 Cover points
 ------------
