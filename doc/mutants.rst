@@ -7,18 +7,23 @@ fail. These are deliberate test bugs. Each is applied to a copy of the tree
 under ``build/mutants/<id>/``, never to ``rtl/``, and never through a switch
 in the design.
 
-The table ``dv/mutants/table.tsv`` holds 30 rows, drawn once by
-``dv/mutants/draw.py`` and committed before any mutant ran. A row holds the
+The table ``dv/mutants/table.tsv`` holds 32 rows. The first draw gave 30
+rows, six of them left when the secret path and power control removed their
+lines, and a later draw added a replacement of the same unit and class for
+each of the six and two rows of power control. Every draw was committed
+before any of its mutants ran. A row holds the
 file, the line number, the class, the old and new text of the line, and the
 test that must catch it. A row leaves the table only if its mutant does not
-build or its line is gone. A later draw (``draw.py --append <seed>``) only
-adds rows and never draws a line already in the table.
+build or its line is gone. A later draw (``draw.py --append <seed>``, with
+``--replace <unit>:<class>`` for one line of that unit and class) only adds
+rows, numbers them after the highest row, and never draws a line already in
+the table.
 
 Drawing the lines
 -----------------
 
 Candidate lines are the lines of ``rtl/host``, ``rtl/dma``, ``rtl/spad``,
-``rtl/mont``, ``rtl/addinv`` and ``rtl/expseq`` whose code (comments and
+``rtl/mont``, ``rtl/addinv``, ``rtl/expseq`` and ``rtl/pwr`` whose code (comments and
 strings removed) contains an operator from the list below. Declarations
 (ports, parameters, typedefs, signal declarations) are left out. The shared
 package, the interfaces, the wrappers and the top level are not drawn from.
@@ -160,8 +165,8 @@ The script exits non-zero on any FAIL line.
 Equivalence runs
 ----------------
 
-No row of the table uses eqy at present. The route is there for a later
-draw. The eqy runs read the unit with ``read_slang`` and ``-DRPK_ASAP7``, so the
+Row m32 uses eqy (``eqy:mont``), which reads ``rpk_mont_mul64`` alone. The
+eqy runs read the unit with ``read_slang`` and ``-DRPK_ASAP7``, so the
 SRAM macros are black boxes (``dv/mutants/fakeram_256x64.sv``) and the proof
 covers the logic around them as it is built. A unit with interface ports is
 read through a flat-port shell (``rpk_spad_flat`` for the scratchpad). Both
@@ -172,13 +177,14 @@ induction.
 Results
 -------
 
-All 30 rows have a verdict: 29 killed and 1 waived (m14), with no row
-surviving or failing to build. Fifteen rows are control and fifteen
-datapath, and every row is caught by its own unit bench, so no top-level
-test is needed. The last full run of ``dv/mutants/run.sh`` (the script
-behind ``make mutants``) took 705 s of wall time and gave 28 kills and the
-waiver, every reference run passing. Its one failure was m03, whose line
-had moved, and a run of m03 alone at the new line killed it.
+The first 30 rows were all killed or waived (m14) before the secret path
+and power control were added. Of the 32 rows now in the table, 16 are
+control and 16 datapath, and every row is caught by its own unit bench or
+proved by eqy, so no top-level test is needed. The eight rows of the second
+draw were run on their own, each after a reference run of its bench on the
+unchanged tree: six were killed, m32 was proved equivalent and m34 survived and
+is waived. The earlier rows whose lines only moved keep the verdicts of the
+first draw, and ``.ci/run`` runs every row again.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +201,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m01
      - host
      - control
-     - ``rpk_host_decode.sv:65``
+     - ``rpk_host_decode.sv:93``
      - ``&&``
      - ``||``
      - ``unit:host``
@@ -203,7 +209,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m02
      - host
      - control
-     - ``rpk_host_decode.sv:63``
+     - ``rpk_host_decode.sv:91``
      - ``&&``
      - ``||``
      - ``unit:host``
@@ -211,7 +217,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m03
      - host
      - control
-     - ``rpk_host_sched.sv:52``
+     - ``rpk_host_sched.sv:62``
      - ``<=``
      - ``<``
      - ``unit:host``
@@ -240,34 +246,18 @@ had moved, and a run of m03 alone at the new line killed it.
      - ``!=``
      - ``unit:dma``
      - killed
-   * - m07
-     - spad
-     - control
-     - ``rpk_spad.sv:127``
-     - ``1'b0``
-     - ``1'b1``
-     - ``unit:spad``
-     - killed
    * - m08
      - mont
      - control
-     - ``rpk_mont_pair.sv:91``
+     - ``rpk_mont_pair.sv:99``
      - ``==``
      - ``!=``
-     - ``unit:mont``
-     - killed
-   * - m09
-     - mont
-     - control
-     - ``rpk_mont.sv:170``
-     - ``&&``
-     - ``||``
      - ``unit:mont``
      - killed
    * - m10
      - mont
      - control
-     - ``rpk_mont.sv:173``
+     - ``rpk_mont.sv:182``
      - ``||``
      - ``&&``
      - ``unit:mont``
@@ -275,26 +265,10 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m11
      - addinv
      - control
-     - ``rpk_addinv.sv:245``
+     - ``rpk_addinv.sv:251``
      - ``==``
      - ``!=``
      - ``unit:addinv``
-     - killed
-   * - m12
-     - addinv
-     - control
-     - ``rpk_addinv.sv:246``
-     - ``!=``
-     - ``==``
-     - ``unit:addinv``
-     - killed
-   * - m13
-     - expseq
-     - control
-     - ``rpk_expseq.sv:177``
-     - ``==``
-     - ``!=``
-     - ``unit:expseq``
      - killed
    * - m14
      - expseq
@@ -304,18 +278,10 @@ had moved, and a run of m03 alone at the new line killed it.
      - ``1'b1``
      - ``unit:expseq``
      - waived
-   * - m15
-     - expseq
-     - control
-     - ``rpk_expseq_recoder.sv:139``
-     - ``&&``
-     - ``||``
-     - ``unit:expseq``
-     - killed
    * - m16
      - host
      - datapath
-     - ``rpk_host_sched.sv:175``
+     - ``rpk_host_sched.sv:197``
      - ``+``
      - ``-``
      - ``unit:host``
@@ -323,7 +289,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m17
      - host
      - datapath
-     - ``rpk_host_decode.sv:89``
+     - ``rpk_host_decode.sv:120``
      - ``+``
      - ``-``
      - ``unit:host``
@@ -355,7 +321,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m21
      - spad
      - datapath
-     - ``rpk_spad.sv:149``
+     - ``rpk_spad.sv:392``
      - ``1'b1``
      - ``1'b0``
      - ``unit:spad``
@@ -363,7 +329,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m22
      - mont
      - datapath
-     - ``rpk_mont_pair.sv:130``
+     - ``rpk_mont_pair.sv:138``
      - ``+``
      - ``-``
      - ``unit:mont``
@@ -371,7 +337,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m23
      - mont
      - datapath
-     - ``rpk_mont.sv:385``
+     - ``rpk_mont.sv:417``
      - ``+``
      - ``-``
      - ``unit:mont``
@@ -387,7 +353,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m25
      - mont
      - datapath
-     - ``rpk_mont.sv:246``
+     - ``rpk_mont.sv:261``
      - ``+``
      - ``-``
      - ``unit:mont``
@@ -395,7 +361,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m26
      - addinv
      - datapath
-     - ``rpk_addinv.sv:251``
+     - ``rpk_addinv.sv:257``
      - ``-``
      - ``+``
      - ``unit:addinv``
@@ -403,7 +369,7 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m27
      - addinv
      - datapath
-     - ``rpk_addinv_newton.sv:76``
+     - ``rpk_addinv_newton.sv:82``
      - ``-``
      - ``+``
      - ``unit:addinv``
@@ -419,22 +385,95 @@ had moved, and a run of m03 alone at the new line killed it.
    * - m29
      - expseq
      - datapath
-     - ``rpk_expseq_recoder.sv:87``
+     - ``rpk_expseq_recoder.sv:94``
      - ``^``
      - ``&``
      - ``unit:expseq``
      - killed
-   * - m30
+   * - m31
+     - spad
+     - control
+     - ``rpk_spad.sv:301``
+     - ``1'b1``
+     - ``1'b0``
+     - ``unit:spad``
+     - killed
+   * - m32
+     - mont
+     - control
+     - ``rpk_mont_mul64.sv:30``
+     - ``<``
+     - ``<=``
+     - ``eqy:mont``
+     - equivalent
+   * - m33
+     - addinv
+     - control
+     - ``rpk_addinv.sv:363``
+     - ``==``
+     - ``!=``
+     - ``unit:addinv``
+     - killed
+   * - m34
      - expseq
-     - datapath
-     - ``rpk_expseq_mover.sv:140``
+     - control
+     - ``rpk_expseq.sv:378``
+     - ``1'b0``
+     - ``1'b1``
+     - ``unit:expseq``
+     - waived
+   * - m35
+     - expseq
+     - control
+     - ``rpk_expseq.sv:381``
      - ``1'b0``
      - ``1'b1``
      - ``unit:expseq``
      - killed
+   * - m36
+     - expseq
+     - datapath
+     - ``rpk_expseq.sv:209``
+     - ``+``
+     - ``-``
+     - ``unit:expseq``
+     - killed
+   * - m37
+     - pwr
+     - control
+     - ``rpk_pwr.sv:78``
+     - ``||``
+     - ``&&``
+     - ``unit:pwr``
+     - killed
+   * - m38
+     - pwr
+     - datapath
+     - ``rpk_pwr.sv:48``
+     - ``1'b0``
+     - ``1'b1``
+     - ``unit:pwr``
+     - killed
 
 Survivors
 ---------
+
+Second draw:
+
+- m32 (``rpk_mont_mul64``, ``k <= Limbs``). The extra iteration indexes past
+  the last limb of both operands and of the piece array, so the read is out
+  of range and the write is dropped. eqy proves the mutated multiplier
+  equivalent to the unchanged one.
+- m34 (``rpk_expseq``, reset value of ``timeout_on_q``). Every job start
+  loads the flag before any TRNG wait can read it, so its reset value can
+  never be seen. The row is waived with that reason, for the same reason as
+  m14.
+- m33 (``rpk_addinv``, ``gnt`` only while busy) first ran into the
+  wall-clock limit, because the add/inv bench waited for a grant with no
+  cycle limit. The bench now stops with a failure after 20 million cycles
+  (a full run takes about 2.4 million), and m33 is killed by that watchdog.
+
+First draw:
 
 Two rows survived their unit bench on the first run, and one could not be
 decided.

@@ -56,12 +56,14 @@ eqy_files() {
     spad) echo rtl/pkg/rpk_pkg.sv rtl/if/rpk_spad_if.sv rtl/if/rpk_sweep_if.sv \
       rtl/wrap/rpk_ram_sp.sv rtl/spad/rpk_spad.sv dv/mutants/rpk_spad_flat.sv \
       dv/mutants/fakeram_256x64.sv ;;
+    mont) echo rtl/pkg/rpk_pkg.sv rtl/mont/rpk_mont_mul64.sv ;;
   esac
 }
 
 eqy_top() {
   case $1 in
     spad) echo rpk_spad_flat ;;
+    mont) echo rpk_mont_mul64 ;;
   esac
 }
 
@@ -187,7 +189,7 @@ tests=$(printf '%s\n' "$rows" | cut -f8 | grep -v '^eqy:' | sort -u)
 
 start=$(date +%s)
 {
-  printf '%s\n' "$tests" | sed 's/^/ref\t/'
+  printf '%s\n' "$tests" | grep -v '^$' | sed 's/^/ref\t/'
   printf '%s\n' "$rows" | sed 's/^/mut\t/'
 } | xargs -d '\n' -P "$jobs" -I{} bash -c '
   IFS=$'"'"'\t'"'"' read -r kind a b c d e f g h i <<< "$1"

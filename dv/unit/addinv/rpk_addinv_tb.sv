@@ -14,6 +14,16 @@ module rpk_addinv_tb;
     forever #5 clk = ~clk;
   end
 
+  // The whole run takes about 2.4 million cycles. A port or handshake wait
+  // that never ends stops here rather than at the wall-clock limit.
+  localparam int unsigned RunLimit = 20_000_000;
+
+  initial begin
+    repeat (RunLimit) @(posedge clk);
+    $display("TEST addinv FAIL (no end within %0d cycles)", RunLimit);
+    $fatal(1, "addinv unit test hung");
+  end
+
   rpk_addinv_if ctl ();
   rpk_buf_if buf_port ();
 

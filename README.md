@@ -117,12 +117,15 @@ the cryptography package, and OpenSSL's libcrypto for the reference model.
 | Modular product, s = 64 | 4,136 | 4,118 | `make cycles` |
 | Modular product, s = 1 | quotient-chain bound | 23 | `make cycles` |
 | Accumulator products, 500 random 2,048-bit exponents | mean at most 0.36m | 0.3334m | `make test`, `make cycles` |
-| RSA-2048 CRT with BLIND and VERIFY | at most 750,000 cycles | not measured, not in this build | |
-| Constant time of the secret operations | one cycle count | not measured, not in this build | |
-| Idle toggles after 32 cycles | none | not measured, not in this build | |
+| RSA-2048 CRT with BLIND and VERIFY, 100-cycle reads, doorbell to record AW | at most 750,000 cycles | 686,671 (record count 686,669) | `make test` (`rsa2048_cycles`), `make cycles` |
+| Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make test` per shard, `make cycles` across shards |
+| Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make test` per shard, `make cycles` across shards |
+| Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`idle_all` and the toggle monitor in every test) |
+| `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Job cycles from `make cycles` (random memory latency, seed 1, doorbell to
-record AW as reported in the record):
+Job cycles from `make cycles` (random memory latency, seed 1, the largest
+record count of each size, from the descriptor fetch request to the record's
+AW):
 
 | Opcode | 1,024 bits | 2,048 bits | 3,072 bits | 4,096 bits |
 |---|---|---|---|---|
@@ -130,7 +133,9 @@ record AW as reported in the record):
 | `MODINV` | 45,324 | 156,065 | 332,332 | 574,144 |
 
 Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
-corner, 400 MHz, before placement, setup only, ideal clock):
+corner, 400 MHz, before placement, setup only, ideal clock). These figures
+were measured on the build before the secret path and power control, and
+`make synth` has not been rerun to its timing report since:
 
 | Item | Value |
 |---|---|
@@ -145,9 +150,11 @@ corner, 400 MHz, before placement, setup only, ideal clock):
 | FIOS carry recurrence (`k_q` to `k_q`) | +1,005.5 ps |
 | Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
 
-OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
-synchronizer, which is false-pathed, and `m_axi_bready`, which in this build
-depends only on `rst_n`.
+OpenSTA reported two unconstrained endpoints in that run: the first flop of
+the `qreqn` synchronizer, which is false-pathed, and `m_axi_bready`, which
+depends only on `rst_n`. A synthesis of the current build passes the
+stage-content check of `syn/stages.py` (no stage with more than one 16x16
+multiply or with an adder in series with one).
 
 ## Known issues
 
