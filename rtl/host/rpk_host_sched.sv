@@ -480,7 +480,7 @@ module rpk_host_sched
       end
 
       S_SWEEP_WAIT: begin
-        if (sweep_seen_q && !sweep.busy) begin
+        if (sweep_seen_q && !sweep.busy && !job_abort_q) begin
           state_d = sweep_owed ? S_SWEEP_REQ : S_RECORD;
         end
       end
