@@ -133,28 +133,27 @@ AW):
 | `MODINV` | 45,324 | 156,065 | 332,332 | 574,144 |
 
 Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
-corner, 400 MHz, before placement, setup only, ideal clock). These figures
-were measured on the build before the secret path and power control, and
-`make synth` has not been rerun to its timing report since:
+corner, 400 MHz, before placement, setup only, ideal clock). The run was made
+on this build before its last two changes to the host's job sequencing (a
+unit clear after a failed operand load, and a record held until that clear
+ends), which add a few gates of control logic and were not resynthesized:
 
 | Item | Value |
 |---|---|
-| Cells | 198,476 |
-| Area | 40,743 um^2, macros included |
-| Flops | 17,287 |
+| Cells | 209,840 |
+| Area | 42,119 um^2, macros included |
+| Flops | 18,354 |
 | Macros | 16 `fakeram_256x64`, 15 `fakeregfile_64x64` |
-| Worst setup slack, flop to flop | +805.5 ps |
-| Worst setup slack, input to flop | +479.8 ps |
-| Worst setup slack, input to output | +338.0 ps (`paddr` to `prdata`) |
-| Worst setup slack, flop to output | +1,003.6 ps |
-| FIOS carry recurrence (`k_q` to `k_q`) | +1,005.5 ps |
+| Worst setup slack, flop to flop | +639.9 ps |
+| Worst setup slack, input to flop | +390.7 ps |
+| Worst setup slack, input to output | +274.2 ps |
+| Worst setup slack, flop to output | +961.3 ps |
+| FIOS carry recurrence (`k_q` to `k_q`) | +966.3 ps |
 | Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
 
-OpenSTA reported two unconstrained endpoints in that run: the first flop of
-the `qreqn` synchronizer, which is false-pathed, and `m_axi_bready`, which
-depends only on `rst_n`. A synthesis of the current build passes the
-stage-content check of `syn/stages.py` (no stage with more than one 16x16
-multiply or with an adder in series with one).
+OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
+synchronizer, which is false-pathed, and `m_axi_bready`, which depends only
+on `rst_n`.
 
 ## Known issues
 
