@@ -167,9 +167,10 @@ weakness. None of them is a listed failing test: every test in
   setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
   gate-level check have not been run. Some register arrays inside the units
   are mapped to flops rather than register-file macros.
-- `.ci/run` takes well over the ten minutes it aims at. The secret-path
-  tests at 2,048 to 4,096 bits run 7 to 17 million cycles each, and the
-  mutants rebuild their unit testbenches.
+- `.ci/run` takes about 25 minutes on the 8-core machine against the ten
+  it aims at: about 9.5 for `make test` and 13 for the 32 mutants. The
+  secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each,
+  and every mutant rebuilds its unit testbench.
 - Constant time is checked for equal counts within each shard of
   `constant_time` in `make test`. Equality across the shards is checked only
   by `make cycles`.
