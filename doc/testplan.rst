@@ -381,10 +381,10 @@ to it:
        give the first job's record cycles, both product counts and
        doorbell-to-record figure.
 
-``MODEXP_SEC`` is measured at 512 bits because its halves then have s = 8,
+``MODEXP_SEC`` is measured at 512 bits because its modulus then has s = 8,
 the word count of the RSA-1024 halves, so both runs time the same product
-length. A 64s-step ladder at 512 bits should take about 55,000 cycles (512 steps of
-a 107-cycle product), so 200 jobs fit four runs of well under two minutes. The equality itself does not depend
+length. A 512-step ladder at that size takes under 60,000 cycles, so 200
+jobs fit four runs of well under two minutes. The equality itself does not depend
 on the size, since the specification fixes the count from the descriptor.
 
 Note that a key with a wrong dp loads without complaint, because
@@ -395,6 +395,34 @@ wrong result, which is written to the output with status ``OK``. Only
 ``make test`` checks the equality inside each run. ``make cycles`` runs the
 twelve ``constant_time`` shards and ``rsa2048_cycles`` again and also
 requires that every shard of one size prints the same figures.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+These figures were printed by ``make cycles``. The constant-time rows hold
+for every job of every shard (200 jobs each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Measured
+     - Record count
+     - Target
+   * - RSA-2048 CRT, ``BLIND|VERIFY``, 100-cycle reads, doorbell to record
+       AW
+     - 686,671 cycles
+     - 686,669 cycles
+     - at most 750,000
+   * - ``RSA_CRT_PRIV`` 1,024 bits, ``BLIND|VERIFY``, 20-cycle reads
+     - one count: 151,308 cycles, 1,236 and 1,186 products
+     - same
+     - one count
+   * - ``MODEXP_SEC`` 512 bits, EXP slot, 20-cycle reads
+     - one count: 59,474 cycles, 525 and 512 products
+     - same
+     - one count
 
 Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
