@@ -404,25 +404,24 @@ for every job of every shard (200 jobs each).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 18 30 18
 
    * - Figure
-     - Measured
-     - Record count
+     - Doorbell to record AW
+     - Record (cycles, products0/1)
      - Target
-   * - RSA-2048 CRT, ``BLIND|VERIFY``, 100-cycle reads, doorbell to record
-       AW
-     - 686,671 cycles
-     - 686,669 cycles
-     - at most 750,000
+   * - RSA-2048 CRT, ``BLIND|VERIFY``, 100-cycle reads
+     - 686,671
+     - 686,669, 2,263/2,210
+     - at most 750,000 from the doorbell
    * - ``RSA_CRT_PRIV`` 1,024 bits, ``BLIND|VERIFY``, 20-cycle reads
-     - one count: 151,308 cycles, 1,236 and 1,186 products
-     - same
-     - one count
+     - 151,310 in every job
+     - 151,308, 1,236/1,186 in every job
+     - one count for all 200
    * - ``MODEXP_SEC`` 512 bits, EXP slot, 20-cycle reads
-     - one count: 59,474 cycles, 525 and 512 products
-     - same
-     - one count
+     - 59,476 in every job
+     - 59,474, 525/512 in every job
+     - one count for all 200
 
 Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
