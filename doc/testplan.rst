@@ -44,9 +44,6 @@ specification as much as at the design.
   key (``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``). The model
   gives these two opcodes their decode status only. ``KEY_FORMAT`` and the
   slot contents come from the test.
-* Only ``flags[7:6]`` give ``BAD_FLAGS``, as in the decode table. The status
-  table also names flags that an opcode does not allow, but no such rule is
-  given for the opcodes of this build.
 * An operand of length 0 fails the address check only through bits 63:40,
   since it has no last byte.
 * A job rejected at decode or by an operand check ran no product, so both
@@ -110,6 +107,10 @@ minutes, where the class version builds in about a minute.
 * ``fw_check_job`` checks status, phase, index, the bus error fields, the
   counts the model predicts, the cycle bound and the output bytes, and prints
   one ``JOB`` line per job.
+* A record that is not ``ABORTED`` must also count the clear or sweep that
+  its job has to finish first. A ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` that
+  passed decode needs at least 1,024 cycles, whatever its status, and a
+  ``ZEROIZE`` at least 128 cycles for one slot and 1,024 with ``ALL``.
 * ``fw_check_writes`` runs at the end of every test and before any log is
   cleared. Every strobed byte of every W beat must fall in an area some job
   was allowed to write.
@@ -149,11 +150,19 @@ sweep to end. The seeds below are those of the ``make test`` list.
        a base sharing a factor with N and for base 0, N = 3, one-word moduli,
        even modulus, modulus shorter and longer than ``bits``, check order,
        zero-length operands, ``MODINV`` of 0, 1, N-1 and of a shared factor).
-       Then four descriptors that must run (reserved fields set, all six
+       Then descriptors that must run: reserved fields set, all six
        defined flags on ``MODEXP_PUB``, an unused operand with a bad address,
-       an operand ending at byte 2^40 - 1), and 34 decode rejects on a
-       secure and on a non-secure ring. The rejects must read exactly their
-       descriptors and write exactly their records.
+       an operand ending at byte 2^40 - 1, ``MODEXP_SEC`` with the flags it
+       does not use and with 0^0, ``ZEROIZE`` with every other field out of
+       range, and ``ZEROIZE`` with ``ALL``. Three ``MODEXP_SEC`` jobs with
+       the exponent in memory must run on a non-secure ring. Last come 49
+       decode rejects on a secure ring and 53 on a non-secure ring. They
+       cover every row of the decode table except ``SLOT_MISMATCH``, which
+       needs a loaded key. ``KEY_LOAD`` and ``ZEROIZE`` that would pass
+       decode are posted on the non-secure ring only. Each reject
+       carries the status the decode table gives it on each ring, and the
+       model must agree. The rejects must read exactly their descriptors and
+       write exactly their records.
    * - ``dma``
      - seeds 42, 142
      - Byte offsets 0 to 15 for every operand and the output. Operand lengths
@@ -181,7 +190,10 @@ sweep to end. The seeds below are those of the ``make test`` list.
    * - ``rings``
      - seeds 44, 144
      - Register reset values, unmapped offsets, writes to read-only
-       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``). Wrap
+       registers, partial strobes and bad ``SIZE`` values (``PSLVERR``).
+       ``ENTROPY_TIMEOUT`` reads 0 after reset from both sides, takes a
+       secure write of any 32-bit value, is read back by both sides, and
+       refuses a non-secure or partial-strobe write with ``PSLVERR``. Wrap
        and phase over four passes of a four-entry ring. Doorbells at or above
        the entry count. Locked fields while enabled. ``SIZE`` clearing the
        indices and phase. Non-secure access to a secure ring, non-secure
@@ -199,7 +211,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
        sent, the memory port reset too, then reset of an idle block. While
        ``rst_n`` is low no AXI valid may be high. In the first cycle after
        reset no AXI valid is high, ``km_req``, ``km_ready``, ``trng_ready``
-       and ``pready`` are low, and an APB read of ``ID`` works. Registers read their reset values, ``STATUS.SWEEP`` is
+       and ``pready`` are low, and an APB read of ``ID`` works. Registers
+       read their reset values (``ENTROPY_TIMEOUT``, set before each reset,
+       reads 0), ``STATUS.SWEEP`` is
        set, no descriptor is fetched before the sweep ends, and a job then
        runs normally.
    * - ``naf_density_part``
@@ -217,7 +231,9 @@ sweep to end. The seeds below are those of the ``make test`` list.
      - About 200 random jobs on all four rings at once, in epochs. Each epoch
        gives every ring up to eight jobs (never more than the ring holds),
        posted in chunks with doorbells at random times so the rings overlap.
-       The mix is ``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` with moduli of 2
+       The mix is ``MODMUL``, ``MODEXP_PUB``, ``MODEXP_SEC`` with the
+       exponent in memory, ``MODINV`` and ``ZEROIZE`` of one slot or of all
+       slots (``PRIVILEGE`` on a non-secure ring), with moduli of 2
        to 4,096 bits (45 % up to 128 bits, 8 % above 1,536, which run
        ``MODMUL`` only), operand and output lengths anywhere in their legal
        range, byte offsets 0 to 15, 4 KiB crossings, random defined flags,
@@ -439,6 +455,88 @@ Gaps in the secret-path tests
 * Cross-shard equality of the constant-time figures is checked by
   ``make cycles`` only, not by ``make test``.
 
+Power control, reset and clearing
+---------------------------------
+
+These tests run on every seed with the toggle monitor and the clear monitor
+of ``rpk_tb``, which also watch every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``qch``
+     - 81
+     - The block leaves reset in Q_STOPPED and reaches Q_RUN within 8 cycles
+       of the first cycle after reset with ``qreqn`` high. A request during
+       the reset sweep, during a 1,024-bit ``MODEXP_PUB`` and during the
+       record write (100-cycle write response, ``CONS`` not yet advanced)
+       is denied with ``qacceptn`` high and ``qdeny`` high, and the release
+       returns to Q_RUN with the job's result right. A request while idle is
+       accepted: no gated clock edge for 300 cycles, ``qactive`` low, then
+       a doorbell is recorded in ``PROD``, ``qactive`` rises, nothing is
+       fetched and ``CONS`` stays, and after the release the job runs. A
+       reset with ``qreqn`` held low leaves the block in Q_STOPPED with
+       ``STATUS.SWEEP`` set, no sweep, no fetch and no gated clock edge,
+       and a doorbell on a new ring runs once ``qreqn`` rises.
+   * - ``reset_ports``
+     - 82
+     - Reset in mid-job with at least four reads in flight (memory port reset
+       too), in mid-``KEY_LOAD`` with the key manager at 10 % rate, in the
+       middle of a reset sweep, and in Q_STOPPED (memory port left running).
+       While ``rst_n`` is low ``pready``, ``km_req``, ``km_ready``,
+       ``trng_ready``, ``m_axi_awvalid``, ``m_axi_arvalid``,
+       ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``qacceptn``
+       must be low, the AXI ones already before the first edge of the
+       reset. In the first cycle after reset an APB read of ``ID`` starts,
+       the key manager holds a stream, the TRNG offers a word and the
+       Q-Channel controller requests. Until the reset sweep ends no key or
+       TRNG word may be taken, ``km_req`` stays low and no AR or AW is
+       issued, the request is denied, and afterwards every scratchpad bank
+       and every unit buffer reads zero. The cut key stream must have been
+       dropped, the slot must be empty (``SLOT_EMPTY``), and a job after
+       each reset must be right. No TRNG word is taken in the whole test.
+   * - ``idle_all``
+     - 83
+     - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,
+       ``MODEXP_SEC``, ``KEY_LOAD``, ``RSA_CRT_PRIV``, ``ZEROIZE``), each
+       followed by 332 idle cycles with APB reads only. After each job the
+       toggle monitor must have opened exactly one idle window of at least
+       284 cycles with no gated clock edge. Then ``test_en`` is held high for
+       100 cycles, in which every gated clock must have 100 edges, and a
+       ``MODMUL`` after it must be right and leave an idle window again.
+   * - ``gate_modexp``
+     - 84
+     - ``MODEXP_PUB`` with e = 5 at 64, 256, 1,024 and 2,048 bits and eight
+       random exponents of 2 to 300 bits, every result against the model.
+       At least four zero-digit steps must be seen, and ``mont1``'s enable
+       must be low in each.
+   * - ``clear_abort``
+     - 85
+     - A 192-bit ``MODEXP_SEC`` with the exponent in memory and a 1,024-bit
+       ``RSA_CRT_PRIV`` on slot 2, at a fixed 20-cycle memory latency. A
+       reference run gives the record's AW cycle and the cycles of the pair
+       clear, ``AI_CLEAR`` and the working-half sweep, each of which must
+       occur. Then ten aborts spread evenly from the doorbell to the record
+       AW and one in the middle of each clear, each followed by a 512-bit
+       ``MODMUL`` from a non-secure ring. Each secret record, ``ABORTED`` or
+       ``OK``, must find every unit buffer and the working half zero.
+   * - ``clear_abort_public``
+     - 86
+     - Ten 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs, each after a
+       finished 512-bit ``MODMUL`` that leaves words in the unit buffers. Six
+       are aborted 1 to 6
+       cycles after the doorbell (around the descriptor fetch request) and
+       four 1,500 to 6,000 cycles after it. Every ``ABORTED`` record must
+       find the unit buffers and the working half zero (*Ruacana-PKE
+       interface*, section Abort).
+
+The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
+which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
+
 Cover points
 ------------
 
@@ -508,6 +606,11 @@ addresses before ``ACTIVE`` falls, is already in ``rings``.
 Known issues and gaps
 ---------------------
 
+* ``corner`` and ``stress`` load no key, so ``RSA_CRT_PRIV`` and
+  ``MODEXP_SEC`` with ``SLOT_EXP`` appear there only as decode rejects, and
+  a ``KEY_LOAD`` that passes decode is never posted, because it would wait
+  for a key stream. Slot jobs and key loads are in the key and secret
+  tests.
 * The secret exponentiation and RSA tests have their own gaps, listed in
   section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
@@ -535,9 +638,9 @@ Known issues and gaps
   after the abort. At most one abort is made per epoch. Descriptor fetch
   and record write errors are not injected in ``stress``, as ``dma``
   covers them.
-* Reset of the block alone in mid-traffic is not tested. This build never
-  grants quiescence, so the interface allows it only together with the
-  memory port.
+* ``reset`` resets the memory port together with the block whenever AXI
+  traffic is open, because the interface allows a reset of the block alone
+  only after a granted Q-Channel request.
 * The product counts are checked only where the specification fixes them.
   Cycle counts are checked against the window the testbench saw, not
   against a predicted value.

@@ -41,4 +41,5 @@ rtl/expseq/rpk_expseq_check.sv
 rtl/expseq/rpk_expseq_recoder.sv
 rtl/expseq/rpk_expseq_ladder.sv
 rtl/expseq/rpk_expseq.sv
+rtl/pwr/rpk_pwr.sv
 rtl/top/rpk_top.sv
