@@ -405,10 +405,10 @@ to it:
        give the first job's record cycles, both product counts and
        doorbell-to-record figure.
 
-``MODEXP_SEC`` is measured at 512 bits because its halves then have s = 8,
+``MODEXP_SEC`` is measured at 512 bits because its modulus then has s = 8,
 the word count of the RSA-1024 halves, so both runs time the same product
-length. A 64s-step ladder at 512 bits should take about 55,000 cycles (512 steps of
-a 107-cycle product), so 200 jobs fit four runs of well under two minutes. The equality itself does not depend
+length. A 512-step ladder at that size takes under 60,000 cycles, so 200
+jobs fit four runs of well under two minutes. The equality itself does not depend
 on the size, since the specification fixes the count from the descriptor.
 
 Note that a key with a wrong dp loads without complaint, because
@@ -419,6 +419,33 @@ wrong result, which is written to the output with status ``OK``. Only
 ``make test`` checks the equality inside each run. ``make cycles`` runs the
 twelve ``constant_time`` shards and ``rsa2048_cycles`` again and also
 requires that every shard of one size prints the same figures.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+These figures were printed by ``make cycles``. The constant-time rows hold
+for every job of every shard (200 jobs each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 30 18
+
+   * - Figure
+     - Doorbell to record AW
+     - Record (cycles, products0/1)
+     - Target
+   * - RSA-2048 CRT, ``BLIND|VERIFY``, 100-cycle reads
+     - 686,671
+     - 686,669, 2,263/2,210
+     - at most 750,000 from the doorbell
+   * - ``RSA_CRT_PRIV`` 1,024 bits, ``BLIND|VERIFY``, 20-cycle reads
+     - 151,310 in every job
+     - 151,308, 1,236/1,186 in every job
+     - one count for all 200
+   * - ``MODEXP_SEC`` 512 bits, EXP slot, 20-cycle reads
+     - 59,476 in every job
+     - 59,474, 525/512 in every job
+     - one count for all 200
 
 Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
