@@ -121,7 +121,7 @@ module rpk_addinv_checker
   // COMMAND HANDSHAKE
   // The zero select is a legal operand of the word-serial ops.
   function automatic logic operand_legal(input logic [2:0] sel);
-    return sel < 3'(NumBufs) || sel == rpk_addinv_pkg::SelZero;
+    return sel < 3'(NumBufs) || sel == AiSelZero;
   endfunction
 
   function automatic logic command_legal(input ai_cmd_t c);

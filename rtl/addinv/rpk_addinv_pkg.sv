@@ -4,7 +4,7 @@ package rpk_addinv_pkg;
 
   localparam int unsigned NumBufs = 6;
   localparam int unsigned BufSelW = 3;
-  localparam logic [BufSelW-1:0] SelZero = 3'd6;  // reads as a zero word
+  localparam logic [BufSelW-1:0] SelZero = AiSelZero;
   localparam int unsigned IterW = 14;  // up to 2 * 64 * 64 iterations
 
   // Cycles from the last beat of a pass to its last buffer write

@@ -84,9 +84,6 @@ package rpk_expseq_pkg;
   localparam logic [1:0] RegC = 2'd2;  // positive accumulator, ladder R0
   localparam logic [1:0] RegD = 2'd3;  // negative accumulator
 
-  // Zero source on either unit's buffer port
-  localparam logic [2:0] AiSelZero = 3'd6;
-
   typedef struct packed {
     iop_e           op;
     endpoint_t      src;        // mover source, or the exponent of MSD and LADDER

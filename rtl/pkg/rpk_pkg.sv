@@ -251,6 +251,7 @@ package rpk_pkg;
 
   // Unit-buffer selects of the add/inv unit
   localparam logic [2:0] AiSelN = 3'd4;
+  localparam logic [2:0] AiSelZero = 3'd6;  // reads as a zero word
   localparam logic [2:0] AiSelN0 = 3'd7;
 
   // SWEEPS
