@@ -6,6 +6,7 @@ T ?= doc_example
 BITS ?= 0
 SEED ?= 1
 JOBS ?= $(shell nproc)
+UNIT ?=
 VERILATOR ?= verilator
 
 RTL_F := rtl/rpk.f
@@ -20,7 +21,7 @@ VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 TB_BIN := $(BUILD)/tb/Vrpk_tb
 TB_DPI := dv/model/rpk_bn_dpi.c
 
-.PHONY: all lint test sim cycles elab synth unit mutants clean
+.PHONY: all lint test sim cycles elab synth unit mutants coverage formal gls pnr clean
 
 all: lint test elab
 
@@ -64,6 +65,25 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@TMPDIR=/tmp bash syn/synth.sh $(RTL_F) $(BUILD)/synth
+
+# COVERAGE
+# Line, branch and cover-point coverage over the test list and the unit benches.
+coverage:
+	@bash dv/run_coverage.sh $(BUILD)/coverage
+
+# FORMAL PROOFS
+formal:
+	@TMPDIR=/tmp bash dv/formal/run.sh $(BUILD)/formal
+
+# GATE-LEVEL CHECKS
+# Runs on the netlist of make synth.
+gls:
+	@TMPDIR=/tmp bash syn/gls/run.sh $(BUILD)
+
+# LAYOUT
+# Every laid-out unit in turn, or UNIT=<module> alone.
+pnr:
+	@TMPDIR=/tmp bash syn/pnr/run.sh $(BUILD)/pnr $(UNIT)
 
 clean:
 	rm -rf $(BUILD)
