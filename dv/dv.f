@@ -9,5 +9,6 @@ dv/tb/rpk_km_model.sv
 dv/tb/rpk_key_scoreboard.sv
 dv/tb/rpk_qch_model.sv
 dv/tb/rpk_toggle_monitor.sv
+dv/tb/rpk_host_idle_monitor.sv
 dv/tb/rpk_clear_monitor.sv
 dv/tb/rpk_tb.sv

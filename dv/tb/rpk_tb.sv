@@ -388,7 +388,7 @@ module rpk_tb;
     return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
         int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
         int'(u_apb_chk.error_count) + int'(u_key_sb.error_count) + int'(u_toggle.error_count) +
-        int'(u_clear.error_count);
+        int'(u_clear.error_count) + int'(dut.u_host_idle.error_count);
   endfunction
 
   // Every port the testbench drives changes DriveSkew after a rising edge,

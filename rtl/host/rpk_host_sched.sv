@@ -202,7 +202,7 @@ module rpk_host_sched
       cycles_q <= '0;
     end else if (start_job) begin
       cycles_q <= '0;
-    end else begin
+    end else if (active_q) begin
       cycles_q <= cycles_next;
     end
   end
