@@ -43,6 +43,8 @@ module rpk_spad_checker
     input logic [NumBanks-1:0] bank_we,
     input logic [1:0][BankAw-1:0] vault_addr,  // banks 2 and 3
     input logic [1:0][WordW-1:0] vault_wdata,
+    input logic [1:0][BankAw-1:0] work_addr,  // banks 0 and 1
+    input logic [NumBanks-1:0][WordW-1:0] bank_rdata,
     input logic [NumBanks-1:0] scrub_read,
     input logic [NumBanks-1:0] sweep_banks,
     input logic [NumBanks-1:0] key_hit,
@@ -211,8 +213,18 @@ module rpk_spad_checker
   assert property (@(posedge clk) disable iff (!rst_n) !dma_rvalid |-> dma_rdata == '0);
   a_stage_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |-> stage_data == '0);
-  a_scrub_work :
-  assert property (@(posedge clk) (scrub_read & ~VaultBanks) == '0);
+
+  // Every scrub read leaves zero on the macro output.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_scrub
+    a_scrub_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_read[b] |=> bank_rdata[b] == '0);
+  end
+
+  for (genvar w = 0; w < 2; w++) begin : g_work
+    a_scrub_work_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_read[w] |-> bank_ce[w] && !bank_we[w] && work_addr[w] == ZeroRow);
+  end
 
   for (genvar v = 0; v < 2; v++) begin : g_vault
     a_zero_row_write :
@@ -295,6 +307,8 @@ bind rpk_spad rpk_spad_checker u_spad_checker (
     .bank_we        (bank_we),
     .vault_addr     (bank_addr[3:2]),
     .vault_wdata    (bank_wdata[3:2]),
+    .work_addr      (bank_addr[1:0]),
+    .bank_rdata     (bank_rdata),
     .scrub_read     (scrub_read),
     .sweep_banks    (sweep_banks),
     .key_hit        (key_hit),

@@ -422,23 +422,29 @@ module rpk_spad
   assign dma_port.gnt    = |dma_hit;
 
   // BANK INPUTS
-  // A vault bank that has delivered a word to the sequencer reads ZeroRow in
-  // its next idle cycle, which leaves zero on the macro output. Slot words
-  // 254 and 255 are never written with anything but zero, because the
-  // longest stream ends at slot word 225 and the vault takes no sequencer
-  // writes, so ZeroRow reads zero once the reset sweep has ended.
+  // A vault bank that has delivered a word to the sequencer or taken a key
+  // write reads ZeroRow in its next idle cycle, which leaves zero on the
+  // macro output. Slot words 254 and 255 are never written with anything but
+  // zero, because the longest stream ends at slot word 225 and the vault
+  // takes no sequencer writes, so ZeroRow reads zero once the reset sweep has
+  // ended. A working bank reads ZeroRow after a sweep that covered it, unless
+  // a port reaches the bank first.
   localparam logic [BankAw-1:0] ZeroRow = '1;  // slot 7, words 254 and 255
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the working-bank bits are 0 and only the checker reads them
+  /* verilator lint_off UNUSEDSIGNAL */  // only the checker reads the scrub reads
   logic [NumBanks-1:0] scrub_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_in
     if (WorkBanks[b]) begin : g_work
-      assign scrub_read[b] = 1'b0;
+      logic sweep_end;
+      logic latch_dirty_q;  // the last sweep write left a word from before it on the output
+
+      assign sweep_end = sweep_banks[b] && sweep_last;
+      assign scrub_read[b] = latch_dirty_q && !sweep_banks[b] && !seq_hit[b] && !dma_hit[b];
 
       always_comb begin
-        bank_ce[b] = sweep_banks[b] || seq_hit[b] || dma_hit[b];
+        bank_ce[b] = sweep_banks[b] || seq_hit[b] || dma_hit[b] || scrub_read[b];
         bank_we[b] = sweep_banks[b] || (seq_hit[b] && seq_port.we) || (dma_hit[b] && dma_port.we);
         if (sweep_banks[b]) begin
           bank_addr[b]  = sweep_addr;
@@ -446,10 +452,21 @@ module rpk_spad
         end else if (seq_hit[b]) begin
           bank_addr[b]  = seq_bank_addr;
           bank_wdata[b] = seq_port.wdata;
-        end else begin
+        end else if (dma_hit[b]) begin
           bank_addr[b]  = dma_bank_addr;
           bank_wdata[b] = dma_port.wdata;
+        end else begin
+          bank_addr[b]  = ZeroRow;
+          bank_wdata[b] = '0;
         end
+      end
+
+      // Any other access also replaces the old word, and a scrub read after
+      // one could return the data it wrote.
+      always_ff @(posedge clk) begin
+        if (!rst_n) latch_dirty_q <= 1'b0;
+        else if (sweep_end) latch_dirty_q <= 1'b1;
+        else if (bank_ce[b]) latch_dirty_q <= 1'b0;
       end
     end else begin : g_vault
       logic seq_read;
@@ -480,7 +497,7 @@ module rpk_spad
       // is still there.
       always_ff @(posedge clk) begin
         if (!rst_n) latch_dirty_q <= 1'b1;
-        else if (seq_read) latch_dirty_q <= 1'b1;
+        else if (seq_read || key_hit[b]) latch_dirty_q <= 1'b1;
         else if (scrub_read[b]) latch_dirty_q <= 1'b0;
       end
     end

@@ -41,10 +41,12 @@ module rpk_ram_sp #(
   // BEHAVIORAL MODEL
   logic [Width-1:0] mem[Depth];
 
+  // A write also puts the row's old contents on rdata, as the platform's
+  // model of fakeram_256x64 does.
   always_ff @(posedge clk) begin
     if (ce) begin
       if (we) mem[addr] <= wdata;
-      else rdata <= mem[addr];
+      rdata <= mem[addr];
     end
   end
 `endif

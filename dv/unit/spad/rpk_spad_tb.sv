@@ -482,6 +482,28 @@ module rpk_spad_tb;
     end
   endtask
 
+  // The same holds for both working banks after a sweep of the working half.
+  task automatic check_work_outputs(string after);
+    repeat (2) step(idle(), idle());
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (u_dut.bank_rdata[b] != '0)
+        fail($sformatf("working bank %0d output holds %h after %s", b, u_dut.bank_rdata[b], after));
+    end
+  endtask
+
+  // Writes and reads back a nonzero word in the top row of both working
+  // banks, which is the last row a sweep writes.
+  task automatic fill_work_outputs();
+    for (int unsigned i = 0; i < 4; i++) begin
+      access_t     port;
+      int unsigned a;
+      a = HalfWords - 2 + i % 2;
+      port = '{req: 1'b1, we: i < 2, addr: a, wdata: 64'hC0DE_0000_0000_0000 | WordW'(a)};
+      do step(port, idle()); while (!cb.dma_gnt);
+    end
+    drain();
+  endtask
+
   task automatic read_slot(int unsigned slot);
     for (int unsigned i = 0; i < SlotWords; i++) begin
       access_t rd;
@@ -722,6 +744,7 @@ module rpk_spad_tb;
     end
     load_abort_now = 1'b0;
     drain();
+    if (!traffic) check_vault_outputs();
 
     // Outcome
     if (load_ok != ok_expected)
@@ -848,6 +871,7 @@ module rpk_spad_tb;
 
     apply_reset(4);
     boot();
+    check_work_outputs("the reset sweep");
     read_all();
     $display("spad_tb: reset sweep and read-back done at cycle %0d", cycle);
 
@@ -860,7 +884,9 @@ module rpk_spad_tb;
     $display("spad_tb: random traffic done at cycle %0d", cycle);
 
     timed_sweep(SWEEP_SLOT, 5, SlotSweep);
+    fill_work_outputs();
     timed_sweep(SWEEP_WORK, 0, FullSweep);
+    check_work_outputs("a working sweep");
     plant_keys();
     timed_sweep(SWEEP_ALL, 0, FullSweep);
     plant_keys();
