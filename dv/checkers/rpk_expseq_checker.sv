@@ -188,10 +188,13 @@ module rpk_expseq_checker
   // ENTROPY PORT
   a_entropy_in_job :
   assert property (trng_ready |-> job_open);
-  // A wait ends with a word, an abort or the timeout, which stops the job
-  // one cycle after it is detected.
+  // A wait ends with a word, an abort or the timeout. The timeout stops the
+  // job in the cycle after it is detected, with trng_ready already low.
   a_entropy_held :
-  assert property (trng_ready && !trng_valid && !job_abort && !entropy_timeout |=> trng_ready);
+  assert property (trng_ready && !trng_valid && !job_abort && !entropy_timeout |=>
+      trng_ready || entropy_timeout);
+  a_entropy_timeout_not_ready :
+  assert property (entropy_timeout |-> !trng_ready);
 
 endmodule
 

@@ -490,6 +490,13 @@ def modexp_sec_cases(w, rng):
     add_sec_slot(w, "sec_trng_stopped", 128, prime, base, x, True, trng_stop=0, timeout=50,
                  status=ST_ENTROPY_TIMEOUT)
     add_sec_slot(w, "sec_after_timeout", 128, prime, base, x, True)
+    # the shortest timeout, with the word in the last wait cycle and in the timeout cycle
+    add_sec_slot(w, "sec_trng_below_timeout_1", 128, prime, base, x, True,
+                 trng=[0x9E37_79B9_7F4A_7C15], trng_gap=0, timeout=1)
+    add_sec_slot(w, "sec_trng_at_timeout_1", 128, prime, base, x, True,
+                 trng=[0x9E37_79B9_7F4A_7C15], trng_gap=1, timeout=1, status=ST_ENTROPY_TIMEOUT)
+    add_sec_slot(w, "sec_after_timeout_1", 128, prime, base, x, True,
+                 trng=[0x9E37_79B9_7F4A_7C15])
 
 
 def rsa_cases(w, rng):

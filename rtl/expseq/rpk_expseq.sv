@@ -499,7 +499,11 @@ module rpk_expseq
   // ENTROPY WAIT
   // The hit is registered to keep trng_valid off the engine's decision
   // paths, so the job stops in the cycle after the wait reaches the limit.
+  // No word is taken in that cycle, because the stop would drop it.
+  logic trng_offer;  // trng_valid as the mover sees it
+
   assign entropy_timeout = (state_q == SEQ_RUN) && timeout_hit_q;
+  assign trng_offer = trng_valid && !timeout_hit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -638,7 +642,7 @@ module rpk_expseq
       .stream_valid(pair.stream_valid),
       .stream_ready(pair.stream_ready),
       .stream_data (pair.stream_data),
-      .trng_valid  (trng_valid),
+      .trng_valid  (trng_offer),
       .trng_ready  (mover_trng_ready),
       .trng_data   (trng_data),
       .word_fire   (word_fire),
@@ -738,6 +742,6 @@ module rpk_expseq
   assign job.products0    = products0_q;
   assign job.products1    = products1_q;
 
-  assign trng_ready       = rst_n && mover_trng_ready;
+  assign trng_ready       = rst_n && mover_trng_ready && !timeout_hit_q;
 
 endmodule

@@ -132,6 +132,26 @@ module rpk_expseq_tb;
     end
   end
 
+  // ENTROPY TIMEOUT RULE
+  // Once trng_ready has been high without trng_valid for trng_timeout cycles
+  // in a row, trng_ready must stay low until the job is done.
+  int unsigned trng_starved;  // cycles in a row of trng_ready without trng_valid
+  bit          timeout_due;
+  int          late_ready;  // cycles of trng_ready after the timeout was due
+
+  always @(posedge clk) begin
+    if (!rst_n || job.start || job.done) begin
+      trng_starved <= 0;
+      timeout_due  <= 1'b0;
+    end else begin
+      if (timeout_due && trng_ready) late_ready <= late_ready + 1;
+      trng_starved <= (trng_ready && !trng_valid) ? trng_starved + 1 : 0;
+      if (job.trng_timeout != '0 && trng_ready && !trng_valid &&
+          CountW'(trng_starved + 1) == job.trng_timeout)
+        timeout_due <= 1'b1;
+    end
+  end
+
   // SCOREBOARD
   int passed = 0;
   int failed = 0;
@@ -332,6 +352,7 @@ module rpk_expseq_tb;
     trng_stop = c.trng_stop;
     trng_index = 0;
     trng_wait = 0;
+    late_ready = 0;
     job.params = '{
         opcode: opcode_e'(c.op),
         flags: c.flags,
@@ -394,6 +415,10 @@ module rpk_expseq_tb;
       reason = $sformatf("status %02h, expected %02h", status, c.status);
     end else if (abort_at != 0 && status != ST_ABORTED) begin
       reason = $sformatf("status %02h after an abort", status);
+    end else if (late_ready != 0) begin
+      reason = $sformatf("trng_ready high in %0d cycles after the entropy timeout", late_ready);
+    end else if (status == ST_ENTROPY_TIMEOUT && trng_total != 0 && trng_index == trng_total) begin
+      reason = "ENTROPY_TIMEOUT after the last TRNG word was taken";
     end else if (status == ST_OK && result != (c.result & mask)) begin
       reason = $sformatf("result %0h, expected %0h", result, c.result & mask);
     end else if (status != ST_OK && status != ST_ABORTED && !out_untouched()) begin
