@@ -7,7 +7,8 @@ cases through it and reported the faults they could show. A second reading
 of the plan against the requirements added the cases R14 to R19, and a
 code review of the landed public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
-they changed a rule. Every finding is listed below with its failing case, its
+they changed a rule. A code review of the secret path and of power control
+added R24 to R27. Every finding is listed below with its failing case, its
 severity, the fix now in the design or the specification, and the test or run
 that covers it.
 
@@ -224,3 +225,51 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - ``km_req`` falls at most four cycles after the abort write, and the
        words taken meanwhile are dropped.
      - ``key_load`` (abort in mid-stream).
+   * - R24
+     - The host's 32-bit cycle counter counts in every cycle, also with no
+       job open, so a register of the ungated host toggles in every idle
+       cycle. The toggle monitor counts only gated-clock edges and cannot
+       see it.
+     - medium
+     - The counter advances only while a job is open and holds its value
+       between jobs, which keeps the record's span (``rsa2048_cycles`` still
+       reads 686,669). No other register of the host or of power control
+       moves while the block is idle.
+     - ``idle_all``, and the host idle monitor in every test, which compares
+       every flop of the host and of power control in each idle window.
+   * - R25
+     - After a secret job the output latches of the working-half SRAM banks
+       hold the last word read, which may be derived from a key. The ASAP7
+       macro model also returns a row's old contents on a write, so the
+       header write of a ``KEY_LOAD`` leaves the slot's previous header on
+       the bank 2 output.
+     - medium
+     - Every sweep of the working half ends with a read of a zero row in
+       each working bank, and a vault bank scrubs after a key write as after
+       a sequencer read. The behavioral SRAM model returns the old row on a
+       write. At the record AW of every secret job the read data of every
+       bank is zero.
+     - The clear monitor in every secret test. The spad unit bench checks
+       the working bank outputs after the reset sweep and a working sweep,
+       and the vault outputs after every load.
+   * - R26
+     - A TRNG word offered in the cycle in which an entropy timeout is
+       detected is taken and dropped. A job that took its last needed word
+       in that cycle still ends with ``ENTROPY_TIMEOUT``.
+     - medium
+     - ``trng_ready`` is low from the cycle in which the timeout is detected
+       until the job ends. The interface note gives the cycle from which the
+       wait is counted and the cycle of the timeout.
+     - ``trng``, and the expseq unit bench (``sec_trng_at_timeout`` and
+       ``sec_trng_at_timeout_1``, with a check that ``trng_ready`` is low
+       after the timeout).
+   * - R27
+     - The Montgomery pair note still said that both multiplier clocks are
+       ``clk`` in the top level until power control is connected, although
+       ``rpk_top`` drives them from ``rpk_pwr``.
+     - note
+     - The unit notes were read against ``rpk_top.sv`` and corrected: the
+       multiplier clocks, the power control note's timing limit, the
+       testbench note's key helper and clear monitor tables, which had been
+       swapped, and the scratchpad note's assumption about a write.
+     - None. The notes have no test.

@@ -253,9 +253,12 @@ A TRNG word is a mover source. ``trng_ready`` is high only while the mover
 waits for a word and has room for it. The sequencer counts the cycles in
 which ``trng_ready`` is high and ``trng_valid`` low, restarting at every
 word taken. When ``trng_timeout`` is not 0 and the count reaches it, the job
-leaves like an abort in the next cycle, with ``ST_ENTROPY_TIMEOUT``. A word
-offered in that cycle may be taken and is dropped. The timeout is taken from
-the job port at start.
+leaves like an abort in the next cycle, with ``ST_ENTROPY_TIMEOUT``. The hit
+is a flop (``timeout_hit_q``), which keeps ``trng_valid`` off the engine's
+decision paths, and it masks both ``trng_ready`` and the ``trng_valid`` seen
+by the mover in that cycle, so no word is taken that the stop would drop.
+From the next cycle the mover is flushed and ``trng_ready`` stays low. The
+timeout is taken from the job port at start.
 
 Clearing exit
 ~~~~~~~~~~~~~
@@ -363,6 +366,9 @@ the testbench also checks that:
 - after a slot job with a random message, no word of p, q, dp, dq, qinv or
   the EXP exponent is found in the working half (special messages such as
   n - 1 give derived values equal to key words, so they are not scanned),
+- ``trng_ready`` is low from the cycle after ``trng_timeout`` cycles in a
+  row of ``trng_ready`` without ``trng_valid`` until ``done``, and no job
+  that took every TRNG word of its case ends with ``ST_ENTROPY_TIMEOUT``,
 - cases of one group (one key size, flags and bit length of e) take the same
   cycle count and product counts. This check runs only with nothing
   withheld by the models, where the run length is repeatable.
@@ -375,7 +381,8 @@ scratchpad write into the vault, no mover write while the source is the
 vault and no transfer from the vault to the scratchpad started, one job at
 a time, no issued product still counted while the sequencer is idle, clear
 only while idle, no pair abort during a clear, ``trng_ready`` only inside a
-job and held until a word, an abort or the timeout, and the pair clear and
+job, held until a word, an abort or the timeout and low in the timeout
+cycle, and the pair clear and
 ``AI_CLEAR`` after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full) and the fixed read latency of the source.
@@ -394,12 +401,13 @@ Case file               Cases  Contents
                                two and mixed), operands and exponents
 ``expseq_abort``        18     six aborts and three resets in mid-job, each
                                followed by a clean job
-``expseq_modexp_sec``   122    s = 1, 2, 3: memory exponent, EXP slot with
+``expseq_modexp_sec``   125    s = 1, 2, 3: memory exponent, EXP slot with
                                and without ``BLIND``, exponent 0 and 1, base
                                0, 1 and N-1, all-ones exponent, r = 2^64 - 1,
                                range and memory modulus checks, TRNG
                                starvation that ends, a wait one cycle short of
-                               the timeout, at the timeout, a stopped source
+                               the timeout, at the timeout, a stopped source,
+                               the same two boundary cases at a timeout of 1
 ``expseq_rsa``          218    s = 2, 3, 4 with e = 65537 and 3, every
                                combination of ``BLIND`` and ``VERIFY``, m = 0,
                                1, n-1 and a multiple of p, range, swapped p

@@ -166,6 +166,11 @@ RECORD by an idle ``rpk_dma`` to its ``AWVALID``. The RECORD is always sent to
 an idle DMA, which takes it in the same cycle. A change to the DMA's command
 pipeline must update the constant. The count saturates at 2^32 - 1.
 
+The counter advances only while a job is open (``job_active``), from the
+cycle after the pick up to the record's ``done``, and holds its last value
+between jobs. The span is the same as with a free-running counter cleared at
+the pick, and ``rpk_host`` has no register that moves while it is idle.
+
 Decode
 ------
 

@@ -828,8 +828,19 @@ may hold a word for any time. Words are taken only by jobs with ``BLIND``:
      - s - 1 (the base blinding factor r, below 2^(64(s-1))) and 2 (the
        exponent blinding factors of the two halves)
 
-A routine that waits stalls until a word arrives. When ``ENTROPY_TIMEOUT`` is
-not 0 and one wait lasts that many cycles, the job ends with
+A routine that waits stalls until a word arrives. A wait cycle is a cycle in
+which ``trng_ready`` is high and ``trng_valid`` is low. The engine counts wait
+cycles in a row, and any other cycle sets the count back to 0, so it
+restarts after every word taken. When ``ENTROPY_TIMEOUT`` is not 0, the
+timeout is detected in the cycle after the ``ENTROPY_TIMEOUT``-th wait cycle
+in a row. ``trng_ready`` is low in that cycle and stays low until the job
+ends, so a word offered from that cycle on is not taken, and the job ends
+with ``ENTROPY_TIMEOUT``. For example, with ``ENTROPY_TIMEOUT`` = 1 a word
+offered in the first cycle of ``trng_ready`` is taken, and a word first
+offered one cycle later is not.
+
+Every word taken (``trng_valid`` and ``trng_ready`` high in one cycle) goes
+into the job, so a job that has taken its last needed word never ends with
 ``ENTROPY_TIMEOUT``. An abort also ends a wait.
 
 Secret exponentiation
@@ -887,13 +898,22 @@ scratchpad (1,024 cycles) before its record is written. The clears run to
 their end whatever happens meanwhile (an abort, a bus error, a fault), and
 the record waits for them.
 
+Each scratchpad bank is an SRAM that keeps the last word it read or
+overwrote on its read data output. In the cycle in which the record's
+``AWVALID`` first rises, the read data of all four banks is zero for every
+``MODEXP_SEC`` and ``RSA_CRT_PRIV`` job that passed decode, whatever its
+outcome. At the record of a ``KEY_LOAD`` or ``ZEROIZE`` the read data of the
+two vault banks is zero.
+
 Power control
 -------------
 
 The block has one clock gate per unit below the host, so every unit that has
 no work has its clock stopped. From 32 cycles after a completion record's
-write response, with no further job, every gated clock is off. ``test_en``
-holds every gate open.
+write response, with no further job, every gated clock is off. The host
+and power control run on ``clk`` and hold every register still in that
+time, except where an APB write or a change of ``qreqn`` acts on them.
+``test_en`` holds every gate open.
 
 The Q-Channel lets the SoC power controller stop the block's clock.
 ``qreqn`` is asynchronous and passes through a two-flop synchronizer.

@@ -329,7 +329,9 @@ reset term, plus four cycles. Every gate of the block is open while
 ``rst_n`` is low, which covers the reset term. The unit testbench drives
 both clocks through ``rpk_clock_gate`` with that enable and the reset term,
 so every result of the tests below is computed with gated instances. In the top
-level both clocks are ``clk`` until power control is connected.
+level ``mont_clk[0]`` and ``mont_clk[1]`` are the ``GATE_MONT0`` and
+``GATE_MONT1`` clocks of ``rpk_pwr``, and ``clk`` is the ``GATE_FILE`` clock
+(Ruacana-PKE power control note, section "Clock gates").
 
 We also ran copies of the testbench with other enables. One extra edge
 instead of four passes. No extra edge fails on the ``product_done`` check,

@@ -172,6 +172,25 @@ whose four-cycle tail is still running. This is safe because ``quiet``
 requires the job's record response to have returned and the DMA to be idle,
 which is at least one cycle after the last done pulse of the job.
 
+Ungated registers
+-----------------
+
+``rpk_host`` and ``rpk_pwr`` run on ``clk``, so the gates cannot stop
+their flops. They are built so that no register moves while the block is
+idle:
+
+* the host's cycle counter advances only while a job is open (Host
+  interface and scheduler note, section "Cycle count"),
+* the hold counters count down to 0 and stop there,
+* the ``qreqn`` synchronizer and the Q-Channel state move only when
+  ``qreqn`` changes,
+* the other host registers load only on an APB write, a pick or a job
+  event, and the registers that load every cycle (the entry addresses and
+  ``irq_q``) take values that change only after an APB write or a record.
+
+The testbench checks this in every test with the host idle monitor
+(Ruacana-PKE testbench, section "Power and clearing monitors").
+
 Simulation model of the gate
 ----------------------------
 
@@ -225,5 +244,7 @@ Limits
 ------
 
 - The enable path runs from unit outputs through the active terms into the
-  gate latch within one cycle. It has not been timed with gating in place
-  (``make synth`` was not run on this build).
+  gate latch within one cycle. ``make synth`` instantiates
+  ``ICGx1_ASAP7_75t_R``, whose enable pin has setup arcs to its clock, but
+  we have not looked that path up in the reports, and the gated clocks have
+  no insertion delay before placement.

@@ -244,28 +244,77 @@ Registers that carry key words hold them only while they are in use:
    * - ``piece_nonzero_q``, ``piece_top_q``
      - Derived from e in the cycle after e is staged, zero otherwise.
 
-Each SRAM macro keeps the last word it read on its output until its next
-read. A vault bank that has returned a word to the sequencer therefore
-reads ``ZeroRow`` (bank row 1,023, which holds words 254 and 255 of slot 7)
-in its first cycle with no sweep, key write or sequencer request, and its
-output is zero from the next cycle on. The scrub read takes no grant away
-from any port, because it runs only on an idle bank. Every slot's words 254
-and 255 stay zero after the reset sweep, because the longest stream ends at
-slot word 225, the tail clear writes only zeros above the stream and the
-vault takes no sequencer writes. Reset also requests a scrub, which runs once
-the reset sweep has left the bank, so a word read before the reset does not
-stay on the output.
+Each SRAM macro keeps the last word it read or overwrote on its output
+(see "SRAM output on a write" below). A vault bank that has returned a word
+to the sequencer or taken a key write therefore reads ``ZeroRow`` (bank row
+1,023, which holds words 254 and 255 of slot 7) in its first cycle with no
+sweep, key write or sequencer request, and its output is zero from the next
+cycle on. The scrub read takes no grant away from any port, because it runs
+only on an idle bank. Every slot's words 254 and 255 stay zero after the
+reset sweep, because the longest stream ends at slot word 225, the tail
+clear writes only zeros above the stream and the vault takes no sequencer
+writes. Reset also requests a scrub, which runs once the reset sweep has
+left the bank, so a word read before the reset does not stay on the output.
 
-We assume that a write leaves the macro output unchanged, as the behavioral
-model of ``rpk_ram_sp`` does. If the ASAP7 macro updates its output on a
-write, a key write or a sweep leaves the old contents of the written row on
-the output. The last row of a sweep and of a key load's tail clear is the
-zero row of the slot, but the header write of a load leaves the previous
-header of that slot on the bank 2 output until the next read.
+A sweep write leaves the old contents of the written row on the output.
+``SWEEP_SLOT`` and ``SWEEP_ALL`` end on a row that holds only zeros (words
+254 and 255 of a slot), so they leave zero behind them. The header write of
+a ``KEY_LOAD`` leaves the previous header of the slot on the bank 2 output,
+which the scrub read after it removes.
 
-The working banks get no scrub read, because no row of the working half is
-known to be zero. Their outputs keep the last word read by the DMA or the
-sequencer, which is not a key word but may be a value derived from one.
+A sweep of the working half ends on row 1,023, whose old contents may be
+operand data. Each working bank is therefore marked by the last write of a
+sweep that covers it (the reset sweep and ``SWEEP_WORK``) and then reads
+``ZeroRow`` in its first cycle with no sweep, sequencer or DMA request.
+Right after the sweep every row is zero, so the read returns zero. A port
+that reaches the bank first replaces the old word with its own access, and
+the mark is dropped without a scrub, because a read of row 1,023 could then
+return data that port wrote. After a secret job no port reaches the working
+banks between the sweep and the record, so the scrub runs in the first
+cycle after the sweep, and the output of every bank is zero at the record's
+``AWVALID``.
+
+SRAM output on a write
+----------------------
+
+We take it that a write puts the old contents of the written row on the
+macro output, the way a read of that row would. We read three views of
+``fakeram_256x64`` in the ASAP7 platform of the OpenROAD flow scripts
+(``$FLOW_HOME/platforms/asap7``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Source
+     - What it says about ``rd_out``
+   * - ``lef/fakeram_256x64.lef``
+     - Pins and obstructions only, no behaviour.
+   * - ``lib/NLDM/fakeram_256x64.lib``
+     - ``rd_out`` has ``memory_read`` on ``addr_in`` and a single
+       ``rising_edge`` arc from ``clk`` with no ``when`` condition, so the
+       output may change at any clock edge, write cycles included. Only the
+       internal power of the inputs is split by ``we_in``.
+   * - ``verilog/fakeram_256x64.v``
+     - With ``ce_in`` high, every edge loads ``rd_out`` from the addressed
+       row with a nonblocking assignment, also when ``we_in`` is high, so a
+       write returns the row's old contents. With ``ce_in`` low an edge
+       drives ``rd_out`` to X.
+   * - ``fakeram.cfg``
+     - The generator's input (FakeRAM2.0), which lists other sizes and
+       describes no port behaviour.
+
+The Liberty file leaves the write case open and the Verilog model answers
+it, so the behavioral model in ``rpk_ram_sp`` now does the same: a write
+stores ``wdata`` and loads ``rdata`` with the old row. It does not copy two
+other traits of the platform model. Its write stores ``wd_in`` ORed with the
+old row, which no SRAM does and which the Liberty file does not describe,
+and its X on ``rd_out`` after an edge with ``ce_in`` low is a pessimism of
+the model. ``rpk_ram_sp`` holds ``rdata`` on such an edge. The design reads
+``rdata`` only in the cycle after a read, so neither choice changes a
+result. The scrub rules above assume that an idle edge leaves the output
+alone, and a macro that loses its output value on an idle edge would only
+make the output less readable.
 
 Assertions
 ----------
@@ -291,8 +340,9 @@ Assertions
   running load, and none in or after an abort cycle of that load,
 * ``seq_port.rdata`` and ``dma_port.rdata`` zero without ``rvalid``, the
   staging register zero while it is empty, only zeros written to
-  ``ZeroRow`` of the vault banks, and scrub reads only on vault banks, only
-  of ``ZeroRow`` and never together with another source.
+  ``ZeroRow`` of the vault banks, scrub reads only of ``ZeroRow`` and never
+  together with another source, and a zero bank output after every scrub
+  read.
 
 Unit testbench
 --------------
@@ -332,7 +382,12 @@ Every word taken from the key manager is remembered, and any of them seen
 on the DMA read data fails the run. Read data on both ports must be zero
 without ``rvalid``. The vault is read back downwards, so that the last reads
 return headers and key words, and two cycles after every read back both
-vault bank outputs must be zero (read by hierarchical name).
+vault bank outputs must be zero (read by hierarchical name). The same check
+follows every load that runs without traffic, before its read back, so the
+header write is the last vault access. Both working bank outputs must be
+zero two cycles after the first reset sweep and after a timed
+``SWEEP_WORK`` that follows a DMA write and read of words 2,046 and 2,047,
+the top row of both banks.
 
 The testbench does not cover the ASAP7 macro mapping of ``rpk_ram_sp``, and
 it does not sweep the vault in the middle of a load, which the host never

@@ -46,6 +46,10 @@ Structure
    * - ``u_clear``
      - ``rpk_clear_monitor``
      - Unit buffers and the working half at the record of every secret job.
+   * - ``dut.u_host_idle``
+     - ``rpk_host_idle_monitor``
+     - Register toggles of the ungated host and power control in the idle
+       window, bound into ``rpk_top``.
 
 The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
 themselves are included into the module (``rpk_fw.svh`` and
@@ -397,92 +401,6 @@ A missing file, a bad line, an empty file or an unknown name fails the test.
 The key helpers live in ``class rpk_tests_keys extends rpk_tests``
 (``rpk_tests_keys.svh``). They keep a shadow of the eight slots as the
 interface note defines them, and predict from it.
-Key scoreboard
---------------
-
-``u_key_sb`` (``rpk_key_scoreboard``) runs in every top-level test. Every
-word taken on the key port is a key word, whatever the job did with it, and
-stays one for the rest of the run (a reset or ``ZEROIZE`` does not forgive
-a later leak). The scoreboard checks:
-
-* every W beat, all 16 lanes whatever the strobes, for each key word in
-  big-endian and little-endian byte order at every byte offset,
-* the strobed bytes of consecutive W beats as one stream, so a word split
-  across two beats is found,
-* every APB read, ``prdata`` against each 32-bit half of each key word in
-  both byte orders.
-
-Completion records are W beats, so they are covered by the first check.
-A word with fewer than 16 or more than 48 set bits is skipped, and a half
-with fewer than 8 or more than 24, because such values turn up in ordinary
-data by chance. This rule drops an RSA e, zero words and the all-ones words
-of the RFC 7919 moduli. A test can exempt one public word with
-``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
-test does so today. The error count is part of the verdict, and the
-verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
-and reads checked and the errors.
-
-Note that an output that legitimately repeats a word of the public modulus,
-such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
-lowest, is reported as a leak unless that word is exempted. A test that
-expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
-exempts every word of the key's modulus and no other word.
-   * - Buffer
-     - Instance
-   * - operand file regions 0 to 3
-     - ``u_mont_pair.g_region[r].u_region``
-   * - modulus buffer
-     - ``u_mont_pair.u_modulus``
-   * - T and T-N of both multipliers
-     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
-   * - add/inv buffers 0 to 5
-     - ``u_addinv.g_buf[k].u_buf``
-   * - working half (banks 0 and 1)
-     - ``u_spad.g_bank[b].u_ram``
-
-A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
-that passed decode is an error, whatever the record's status. At any other
-``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
-as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
-keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
-``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
-aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
-
-Power and clearing monitors
----------------------------
-
-Both monitors are instantiated in ``rpk_tb`` and run in every test. They
-take the port signals, a few unit interfaces of ``rpk_top`` (``dma_ctl``,
-``pair_ctl``, ``addinv_ctl``, ``sweep``, ``pwr_ctl``) and, for the toggle
-monitor, the ``gclk`` port and the ``enable`` vector of ``u_pwr``. They find
-a job's record as the AW whose address the DMA's ``RECORD`` command gave,
-and they take the job's opcode from the descriptor the DMA delivered.
-
-The toggle monitor counts rising edges of every gated clock
-(``u_pwr.gclk[g]`` for each ``gate_e``). An idle window opens 32 cycles
-after the write response of a completion record and stays open while all
-of these hold:
-
-* no job is open (from an AR to the next record's B response),
-* ``pwr_ctl.work`` is low,
-* no APB write reaches a ring's ``CTRL`` or ``PROD``,
-* no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.
-
-After one of the writes above, an AR or an AW, only the next record's write
-response opens a window again, because a doorbell can start a job that an
-abort ends before its descriptor is fetched. After ``work`` or ``test_en``
-falls a window opens again 32 cycles later.
-Any gated-clock edge inside a window is an error naming the gate. While
-``rst_n`` is low every gate must be open, so from the second cycle of a
-reset a cycle without an edge on some gate is an error too. The monitor
-also follows every pair step of a ``MODEXP_PUB`` job from its
-handshake to the next handshake, or to the eighth idle cycle of the pair.
-A step with ``step.mont1.en`` low in which ``enable[GATE_MONT1]`` is never
-low is an error. Tests read ``windows``, ``window``, ``window_length``,
-``zero_steps`` and ``edges_of(g)``.
-
-The clear monitor reads every word of these buffers in the cycle in which
-the record's ``AWVALID`` first rises:
 
 .. list-table::
    :header-rows: 1
@@ -519,3 +437,114 @@ While a key test runs, a watcher samples the key port 0.2 ns after every edge
 and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
 ``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
 load may take.
+
+Key scoreboard
+--------------
+
+``u_key_sb`` (``rpk_key_scoreboard``) runs in every top-level test. Every
+word taken on the key port is a key word, whatever the job did with it, and
+stays one for the rest of the run (a reset or ``ZEROIZE`` does not forgive
+a later leak). The scoreboard checks:
+
+* every W beat, all 16 lanes whatever the strobes, for each key word in
+  big-endian and little-endian byte order at every byte offset,
+* the strobed bytes of consecutive W beats as one stream, so a word split
+  across two beats is found,
+* every APB read, ``prdata`` against each 32-bit half of each key word in
+  both byte orders.
+
+Completion records are W beats, so they are covered by the first check.
+A word with fewer than 16 or more than 48 set bits is skipped, and a half
+with fewer than 8 or more than 24, because such values turn up in ordinary
+data by chance. This rule drops an RSA e, zero words and the all-ones words
+of the RFC 7919 moduli. A test can exempt one public word with
+``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
+test does so today. The error count is part of the verdict, and the
+verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
+and reads checked and the errors.
+
+Note that an output that legitimately repeats a word of the public modulus,
+such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
+lowest, is reported as a leak unless that word is exempted. A test that
+expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
+exempts every word of the key's modulus and no other word.
+
+Power and clearing monitors
+---------------------------
+
+The toggle and clear monitors are instantiated in ``rpk_tb`` and run in
+every test. They take the port signals, a few unit interfaces of ``rpk_top`` (``dma_ctl``,
+``pair_ctl``, ``addinv_ctl``, ``sweep``, ``pwr_ctl``) and, for the toggle
+monitor, the ``gclk`` port and the ``enable`` vector of ``u_pwr``. They find
+a job's record as the AW whose address the DMA's ``RECORD`` command gave,
+and they take the job's opcode from the descriptor the DMA delivered.
+
+The toggle monitor counts rising edges of every gated clock
+(``u_pwr.gclk[g]`` for each ``gate_e``). An idle window opens 32 cycles
+after the write response of a completion record and stays open while all
+of these hold:
+
+* no job is open (from an AR to the next record's B response),
+* ``pwr_ctl.work`` is low,
+* no APB write reaches a ring's ``CTRL`` or ``PROD``,
+* no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.
+
+After one of the writes above, an AR or an AW, only the next record's write
+response opens a window again, because a doorbell can start a job that an
+abort ends before its descriptor is fetched. After ``work`` or ``test_en``
+falls a window opens again 32 cycles later.
+Any gated-clock edge inside a window is an error naming the gate. While
+``rst_n`` is low every gate must be open, so from the second cycle of a
+reset a cycle without an edge on some gate is an error too. The monitor
+also follows every pair step of a ``MODEXP_PUB`` job from its
+handshake to the next handshake, or to the eighth idle cycle of the pair.
+A step with ``step.mont1.en`` low in which ``enable[GATE_MONT1]`` is never
+low is an error. Tests read ``windows``, ``window``, ``window_length``,
+``zero_steps`` and ``edges_of(g)``.
+
+The gated units cannot move without a gated-clock edge, but ``rpk_host``
+and ``rpk_pwr`` run on ``clk``. The host idle monitor is bound into
+``rpk_top`` and compares every flop of ``rpk_host_sched``,
+``rpk_host_regs``, ``rpk_host_decode`` and ``rpk_pwr`` (the ``qreqn``
+synchronizer included) at each falling edge with its value one cycle
+earlier. It reads ``window`` from the toggle monitor, so it uses the same
+idle window. A changed bit inside a window is an error naming the module and
+the lowest changed bit of its register list. Two causes are excused because
+firmware and the SoC may act during a window:
+
+* the two edges after the access phase of an APB write, which covers the
+  written register and the flops loaded from it one cycle later (``irq_q``
+  and the entry addresses),
+* the five edges after a change of ``qreqn``, which covers the synchronizer
+  and the Q-Channel state.
+
+APB reads and every other cause are not excused. The monitor's error count
+is part of the verdict.
+
+The clear monitor reads every word of these buffers in the cycle in which
+the record's ``AWVALID`` first rises:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Buffer
+     - Instance
+   * - operand file regions 0 to 3
+     - ``u_mont_pair.g_region[r].u_region``
+   * - modulus buffer
+     - ``u_mont_pair.u_modulus``
+   * - T and T-N of both multipliers
+     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
+   * - add/inv buffers 0 to 5
+     - ``u_addinv.g_buf[k].u_buf``
+   * - working half (banks 0 and 1)
+     - ``u_spad.g_bank[b].u_ram``
+
+A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
+that passed decode is an error, whatever the record's status. At any other
+``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
+as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
+keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
+``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
+aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.

@@ -121,6 +121,7 @@ the cryptography package, and OpenSSL's libcrypto for the reference model.
 | Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make test` per shard, `make cycles` across shards |
 | Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make test` per shard, `make cycles` across shards |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`idle_all` and the toggle monitor in every test) |
+| Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
 Job cycles from `make cycles` (random memory latency, seed 1, the largest
@@ -136,7 +137,10 @@ Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
 corner, 400 MHz, before placement, setup only, ideal clock). The run was made
 on this build before its last two changes to the host's job sequencing (a
 unit clear after a failed operand load, and a record held until that clear
-ends), which add a few gates of control logic and were not resynthesized:
+ends) and before the fixes R24 to R26 of the design review (a cycle counter
+that stops between jobs, scrub reads of the working banks and a
+`trng_ready` masked in the timeout cycle). These add a few gates of
+control logic and were not resynthesized:
 
 | Item | Value |
 |---|---|
@@ -180,13 +184,6 @@ weakness. None of them is a listed failing test: every test in
 - After an abort, the 64x64 product registers and the last stages of the
   multipliers' N-side pipeline keep words of the aborted product until the
   unit clear that follows. None of them reaches an output.
-- The SRAM output latches of the working-half banks are not scrubbed after
-  a secret job, and it is not confirmed whether a write updates the ASAP7
-  macro's output, which would leave the previous header word of a slot on
-  the bank 2 output after a `KEY_LOAD`. The vault banks are scrubbed with a
-  read of a row that holds only zeros.
-- A TRNG word offered in the cycle in which an entropy timeout is detected
-  may be taken and dropped.
 - An abort that lands during the final unit clear of a secret job gives an
   `ABORTED` record although the result may already be in the output area,
   as the interface note allows.
