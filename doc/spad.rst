@@ -278,7 +278,7 @@ SRAM output on a write
 ----------------------
 
 We take it that a write puts the old contents of the written row on the
-macro output, the way a read of that row would. We read three views of
+macro output, the way a read of that row would. We read these files of
 ``fakeram_256x64`` in the ASAP7 platform of the OpenROAD flow scripts
 (``$FLOW_HOME/platforms/asap7``):
 
@@ -305,16 +305,16 @@ macro output, the way a read of that row would. We read three views of
        describes no port behaviour.
 
 The Liberty file leaves the write case open and the Verilog model answers
-it, so the behavioral model in ``rpk_ram_sp`` now does the same: a write
-stores ``wdata`` and loads ``rdata`` with the old row. It does not copy two
-other traits of the platform model. Its write stores ``wd_in`` ORed with the
-old row, which no SRAM does and which the Liberty file does not describe,
-and its X on ``rd_out`` after an edge with ``ce_in`` low is a pessimism of
-the model. ``rpk_ram_sp`` holds ``rdata`` on such an edge. The design reads
-``rdata`` only in the cycle after a read, so neither choice changes a
-result. The scrub rules above assume that an idle edge leaves the output
-alone, and a macro that loses its output value on an idle edge would only
-make the output less readable.
+it, so the behavioral model in ``rpk_ram_sp`` does the same: a write stores
+``wdata`` and loads ``rdata`` with the old row. It does not copy two other
+traits of the platform model. Its write stores ``wd_in`` ORed with the old
+row, which would keep old bits through a sweep of zeros and which the
+Liberty file does not describe, and its X on ``rd_out`` after an edge with
+``ce_in`` low is a pessimism of the model. ``rpk_ram_sp`` holds ``rdata`` on
+such an edge. The design reads ``rdata`` only in the cycle after a read, so
+neither choice changes a result. The scrub rules above assume that an idle
+edge leaves the output alone. If the real macro drove an unknown value on an
+idle edge instead, the old word would not stay readable either.
 
 Assertions
 ----------
