@@ -902,8 +902,8 @@ Each scratchpad bank is an SRAM that keeps the last word it read or
 overwrote on its read data output. In the cycle in which the record's
 ``AWVALID`` first rises, the read data of all four banks is zero for every
 ``MODEXP_SEC`` and ``RSA_CRT_PRIV`` job that passed decode, whatever its
-outcome. At the record of a ``KEY_LOAD`` or ``ZEROIZE`` the read data of the
-two vault banks is zero.
+outcome. In the same cycle of the record of a ``KEY_LOAD`` or ``ZEROIZE``,
+the read data of the two vault banks is zero.
 
 Power control
 -------------
