@@ -243,11 +243,14 @@ Other models
      - Knobs and state
      - Behaviour
    * - TRNG
-     - ``set_starve(on)``, ``set_rate(percent)``, ``words_taken[$]``,
-       ``clear_log()``
+     - ``set_starve(on)``, ``set_rate(percent)``, ``offer_at(cycle)``,
+       ``words_taken[$]``, ``clear_log()``
      - Offers a new word from its seeded stream on ``percent`` of idle cycles
        (default 100). Starving stops new offers, and a word already offered
-       stays valid until taken. Every word taken is logged.
+       stays valid until taken. ``offer_at`` offers one word with
+       ``trng_valid`` first high in the given cycle, also while starved, and
+       is an error while a word is already offered. Every word taken is
+       logged.
    * - Key manager
      - ``load_stream(words[$], last_at)``, ``stream_done()``,
        ``set_rate(percent)``, ``words_taken[$]``, ``streams_dropped``,
@@ -309,6 +312,9 @@ is public.
 The TRNG model's ``set_starve`` and ``set_rate`` drive the starvation cases.
 Because the model keeps an offered word valid until it is taken, a job that
 starts while a word is on the port takes that word before it starves.
+``trng`` places single words with ``offer_at`` around the end of a wait, and
+a watcher samples ``trng_valid`` and ``trng_ready`` at every edge of those
+jobs.
 
 Protocol checkers
 -----------------
@@ -397,6 +403,43 @@ A missing file, a bad line, an empty file or an unknown name fails the test.
 The key helpers live in ``class rpk_tests_keys extends rpk_tests``
 (``rpk_tests_keys.svh``). They keep a shadow of the eight slots as the
 interface note defines them, and predict from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Helper
+     - Behaviour
+   * - ``key_load(ring, slot, key, status)``
+     - Loads the key manager with the slot's fields in layout order, least
+       significant word first, posts a ``KEY_LOAD`` with ``KEY_EXP`` and
+       ``PRIME`` from the key, runs it and returns the record status. The
+       record is checked against the decode order and the load checks, and
+       the words taken against the stream.
+   * - ``key_load_stream(ring, slot, key, words, last_at, status)``
+     - The same with any stream and ``km_last`` on word ``last_at`` (-1 for
+       none).
+   * - ``zeroize(ring, slot, all, status)``
+     - Posts and runs a ``ZEROIZE`` and returns the record status.
+   * - ``key_post(ring, job)``, ``key_job(...)``, ``key_random_job(slot, key, flags)``
+     - Post any job, slot jobs included, with its prediction from the slot
+       shadow. ``fw_run`` then runs and checks it. The output area is filled
+       before every job whose output address is valid.
+   * - ``key_decode(desc, secure)``
+     - The decode order of the interface note, slot checks included.
+   * - ``key_vault_word(slot, i)``, ``key_check_vault``, ``key_check_swept``
+     - Read the vault banks by hierarchical name
+       (``dut.u_spad.g_bank[b].u_ram.mem``, b = 2, 3). Slot k's word i is
+       vault word 256k + i, in bank 2 + (i & 1) at row (256k + i) >> 1.
+
+The RSA prediction is m^d mod n, so a key whose CRT fields disagree with d
+(the wrong-dp keys) must be predicted by the caller.
+
+While a key test runs, a watcher samples the key port 0.2 ns after every edge
+and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
+``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
+load may take.
+
 Key scoreboard
 --------------
 
@@ -427,26 +470,6 @@ such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
 lowest, is reported as a leak unless that word is exempted. A test that
 expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
 exempts every word of the key's modulus and no other word.
-   * - Buffer
-     - Instance
-   * - operand file regions 0 to 3
-     - ``u_mont_pair.g_region[r].u_region``
-   * - modulus buffer
-     - ``u_mont_pair.u_modulus``
-   * - T and T-N of both multipliers
-     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
-   * - add/inv buffers 0 to 5
-     - ``u_addinv.g_buf[k].u_buf``
-   * - working half (banks 0 and 1)
-     - ``u_spad.g_bank[b].u_ram``
-
-A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
-that passed decode is an error, whatever the record's status. At any other
-``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
-as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
-keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
-``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
-aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
 
 Power and clearing monitors
 ---------------------------
@@ -488,34 +511,33 @@ the record's ``AWVALID`` first rises:
    :header-rows: 1
    :widths: 45 55
 
-   * - Helper
-     - Behaviour
-   * - ``key_load(ring, slot, key, status)``
-     - Loads the key manager with the slot's fields in layout order, least
-       significant word first, posts a ``KEY_LOAD`` with ``KEY_EXP`` and
-       ``PRIME`` from the key, runs it and returns the record status. The
-       record is checked against the decode order and the load checks, and
-       the words taken against the stream.
-   * - ``key_load_stream(ring, slot, key, words, last_at, status)``
-     - The same with any stream and ``km_last`` on word ``last_at`` (-1 for
-       none).
-   * - ``zeroize(ring, slot, all, status)``
-     - Posts and runs a ``ZEROIZE`` and returns the record status.
-   * - ``key_post(ring, job)``, ``key_job(...)``, ``key_random_job(slot, key, flags)``
-     - Post any job, slot jobs included, with its prediction from the slot
-       shadow. ``fw_run`` then runs and checks it. The output area is filled
-       before every job whose output address is valid.
-   * - ``key_decode(desc, secure)``
-     - The decode order of the interface note, slot checks included.
-   * - ``key_vault_word(slot, i)``, ``key_check_vault``, ``key_check_swept``
-     - Read the vault banks by hierarchical name
-       (``dut.u_spad.g_bank[b].u_ram.mem``, b = 2, 3). Slot k's word i is
-       vault word 256k + i, in bank 2 + (i & 1) at row (256k + i) >> 1.
+   * - Buffer
+     - Instance
+   * - operand file regions 0 to 3
+     - ``u_mont_pair.g_region[r].u_region``
+   * - modulus buffer
+     - ``u_mont_pair.u_modulus``
+   * - T and T-N of both multipliers
+     - ``u_mont_pair.g_unit[u].u_mont.u_t``, ``.u_tn``
+   * - add/inv buffers 0 to 5
+     - ``u_addinv.g_buf[k].u_buf``
+   * - working half (banks 0 and 1)
+     - ``u_spad.g_bank[b].u_ram``
 
-The RSA prediction is m^d mod n, so a key whose CRT fields disagree with d
-(the wrong-dp keys) must be predicted by the caller.
+A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
+that passed decode is an error, whatever the record's status. At any other
+``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
+as a ``NOTE``, and only ``clear_abort_public`` fails on it.
 
-While a key test runs, a watcher samples the key port 0.2 ns after every edge
-and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
-``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
-load may take.
+At the record of such a secret job the monitor also reads the output of
+every scratchpad bank (``u_spad.g_bank[b].u_ram.rdata``, b = 0 to 3), which
+must be zero. A sweep of the working half, like the scrub of the vault banks,
+must end with a read of a zero row in each bank, so that no word of the job
+is left in the SRAM output latches. A nonzero output is an error naming the
+bank and its word, and the count of such records is printed in the monitor's
+final ``NOTE`` line.
+
+The monitor also keeps the start and end cycles of the last pair clear
+(``pair_ctl.clearing``), ``AI_CLEAR`` command and working-half sweep, which
+``clear_abort`` uses to aim its aborts, and ``bank_words(b)`` for the check
+after the reset sweep.

@@ -367,6 +367,15 @@ to it:
        ``BAD_FLAGS``. Up to 2,048 bits every EXP key of the size runs with
        base random, 0, 1 and N - 1 (random only above s = 16), base N, and
        ``BLIND`` on a slot not marked prime (``SLOT_MISMATCH``).
+   * - ``modexp_sec_slot``
+     - BITS 3072, seed 224, and BITS 4096, seed 225
+     - One ``MODEXP_SEC`` job without ``BLIND`` on an EXP slot above
+       2,048 bits. The key (random odd modulus, random 64s-bit exponent, not
+       marked prime) and a random base come from ``secret_slot.txt`` and
+       ``secret_keys.txt``, which ``gen_secret_cases.py`` writes with the
+       Python ``pow`` result. The record and output must match the model,
+       and the model must match Python ``pow``. The 4,096-bit ladder runs
+       about 17 million cycles.
    * - ``modexp_sec_blind``
      - BITS 61, 64, 128, 190, 256, 512, 1024, 2048, 3072 and 4096
      - ``BLIND`` on prime EXP slots. Up to s = 16 every prime key of the
@@ -383,8 +392,18 @@ to it:
        completes with the right result. With a timeout of 500 and a starved
        source an RSA job and then a ``MODEXP_SEC`` job end with
        ``ENTROPY_TIMEOUT`` and no output write, the RSA record with a count
-       of at least 500 and the ``MODEXP_SEC`` job with no word taken. Then a job after the source recovers, and one with a source that
-       offers a word on 3% of cycles.
+       of at least 500 and the ``MODEXP_SEC`` job with no word taken. Then
+       a job after the source recovers, and one with a source that offers a
+       word on 3% of cycles. Last, the timeout boundary: with
+       ``ENTROPY_TIMEOUT`` at T = 16 and a starved source, one 128-bit
+       ``MODEXP_SEC`` job with ``BLIND`` (one word) for each offset d from
+       T - 4 to T + 4, where the source offers its word d cycles after
+       ``trng_ready`` rises. A job that took the word must end ``OK`` with
+       the model's result, a job that ends with ``ENTROPY_TIMEOUT`` must
+       have taken none, and ``trng_ready`` must be low in every cycle after
+       a wait of T cycles without a word. A wait that ends without a word
+       before T - 1 cycles fails. A word left on the port is taken by an
+       extra ``BLIND`` job before the next offset.
    * - ``rsa2048_cycles``
      - seed 241
      - One RSA-2048 ``BLIND|VERIFY`` job, e = 65537, at a fixed 100-cycle
@@ -403,7 +422,9 @@ to it:
        per seed. At 512 bits ``MODEXP_SEC`` runs on 200 random EXP keys and
        bases made by the testbench, 50 per seed. Within a run every job must
        give the first job's record cycles, both product counts and
-       doorbell-to-record figure.
+       doorbell-to-record figure, and the run prints them in one
+       ``CONSTANT_TIME`` line. After the list has run, ``dv/run_tests.sh``
+       compares these lines across the shards of each size (see below).
 
 ``MODEXP_SEC`` is measured at 512 bits because its modulus then has s = 8,
 the word count of the RSA-1024 halves, so both runs time the same product
@@ -416,9 +437,24 @@ Note that a key with a wrong dp loads without complaint, because
 wrong result, which is written to the output with status ``OK``. Only
 ``VERIFY`` catches it.
 
-``make test`` checks the equality inside each run. ``make cycles`` runs the
-twelve ``constant_time`` shards and ``rsa2048_cycles`` again and also
-requires that every shard of one size prints the same figures.
+Each shard prints one line in a fixed format:
+
+.. code-block:: text
+
+   CONSTANT_TIME op=RSA_CRT_PRIV bits=1024 shard=0 jobs=25 cycles=<n> p0=<n> p1=<n> doorbell=<n> result=equal
+
+``result`` is ``equal`` when every job of the shard gave the first job's
+figures, ``differ`` when one did not, and ``unmeasured`` below two jobs.
+The last step of ``dv/run_tests.sh`` (``dv/ct_shards.awk``) takes every
+``constant_time`` line of the test list, groups the lines by ``BITS`` and
+prints ``RESULT PASS constant_time_all_<op>_<bits>`` or ``RESULT FAIL`` for
+each size, so ``make test`` compares all 200 jobs of each opcode. A size
+fails when a shard's log has no ``CONSTANT_TIME`` line or one that does not
+parse, when a shard is not ``equal``, when two lines name different
+opcodes or sizes or the same shard, and when any figure differs between
+shards. A list without ``constant_time`` lines prints nothing for them.
+``make cycles`` runs the twelve shards and ``rsa2048_cycles`` again and
+uses the same comparison.
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -451,17 +487,25 @@ Gaps in the secret-path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A ``MODEXP_SEC`` slot ladder has 64s steps. Without ``BLIND`` it is run
-  on EXP keys up to 2,048 bits only, and at 3,072 and 4,096 bits only with
-  ``BLIND`` on one FFDHE key. That single 4,096-bit job takes 17.2 million
-  cycles, so the 4,096-bit ``modexp_sec_blind`` run is the longest test of
-  the list and exceeds two minutes of simulation.
+  on every EXP key up to 2,048 bits, and at 3,072 and 4,096 bits on one
+  key each (``modexp_sec_slot``). With ``BLIND`` one FFDHE key runs at
+  each of these two sizes. A single 4,096-bit job takes about 17 million
+  cycles, so the 4,096-bit runs of ``modexp_sec_slot`` and
+  ``modexp_sec_blind`` are the longest tests of the list and exceed two
+  minutes of simulation.
 * ``BLIND`` on an RSA half whose exponent is 0 is not run. The interface
   note gives 0^0 = 1 only for ``MODEXP_SEC``.
 * The order in which the s + 1 TRNG words of an RSA job are used is not in
   the specification, so the tests count words but do not predict results
   that depend on them.
-* Cross-shard equality of the constant-time figures is checked by
-  ``make cycles`` only, not by ``make test``.
+* ``trng`` is listed as a known issue. On this build ``trng_ready`` stays
+  high for T + 1 cycles of a wait that gets no word, and a word taken in the
+  last of them is dropped, so the job at offset T ends with
+  ``ENTROPY_TIMEOUT``.
+* ``trng`` aims each word at one cycle after ``trng_ready`` rises, on one
+  job size and one T. *Ruacana-PKE interface* does not fix whether the
+  timeout is detected in the T-th or the (T+1)-th cycle of a wait, so the
+  test accepts a wait that ends without a word after T - 1 or T cycles.
 
 Power control, reset and clearing
 ---------------------------------
@@ -531,7 +575,8 @@ of ``rpk_tb``, which also watch every other test.
        occur. Then ten aborts spread evenly from the doorbell to the record
        AW and one in the middle of each clear, each followed by a 512-bit
        ``MODMUL`` from a non-secure ring. Each secret record, ``ABORTED`` or
-       ``OK``, must find every unit buffer and the working half zero.
+       ``OK``, must find every unit buffer, the working half and the read
+       data of all four scratchpad banks zero.
    * - ``clear_abort_public``
      - 86
      - Ten 1,024-bit ``MODMUL`` and ``MODEXP_PUB`` jobs, each after a
@@ -546,8 +591,9 @@ of ``rpk_tb``, which also watch every other test.
      - Four ``MODEXP_SEC`` jobs (71 and 512 bits, exponent in memory) with
        SLVERR or DECERR on the exponent load, each after a finished
        ``MODMUL`` from a non-secure ring. Each gets ``BUS_ERROR``, and its
-       record must find every unit buffer and the working half zero
-       (*Ruacana-PKE interface*, section Secret jobs).
+       record must find every unit buffer, the working half and the read
+       data of all four scratchpad banks zero (*Ruacana-PKE interface*,
+       section Secret jobs).
 
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
 which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
@@ -557,8 +603,11 @@ Known issues and gaps in these tests:
 * The toggle monitor counts edges of the gated clocks. A flop in a gated
   unit that runs on the free clock, or a flop whose clock runs but whose
   value does not change, is not seen by it.
-* The clear monitor reads the unit buffers and the working half only. The
-  n0' registers, pipeline registers and the DMA buffers are not read.
+* The clear monitor reads the unit buffers, the working half and the read
+  data of the four scratchpad banks only. The n0' registers, pipeline
+  registers and the DMA buffers are not read. The read data is checked at
+  the record of secret jobs only, so the output of bank 2 after a
+  ``KEY_LOAD`` is not checked.
 * The Q-Channel latency limits (8 cycles from a request to the answer and
   from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
   interface* gives the two-flop synchronizer and the one-cycle states but

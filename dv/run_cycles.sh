@@ -73,7 +73,8 @@ else
 fi
 
 # CONSTANT TIME
-# Each shard checks its own jobs. Here the shards must agree with each other.
+# Each shard checks its own jobs, and ct_shards.awk compares the shards, as
+# in make test.
 echo
 echo "Constant time, fixed memory latency, TRNG never starves: one figure per shard"
 printf '  %-13s %5s %6s %5s %10s %8s %8s %10s\n' op bits shard jobs cycles p0 p1 doorbell
@@ -84,27 +85,18 @@ printf '%s\n' $ct_runs | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c '
   bits=${1%%:*}; seed=${1##*:}
   "$2" +T=constant_time +BITS=$bits +SEED=$seed > "$3/constant_time_${bits}_$seed.log" 2>&1' _ {} "$bin" "$out"
 for bits in 1024 512; do
-  lines=""
-  shard_failed=0
   for log in "$out"/constant_time_${bits}_*.log; do
     seed=${log##*_}; seed=${seed%.log}
-    grep -q "^TEST constant_time SEED=$seed PASS" "$log" || { echo "  shard seed $seed at $bits bits failed"; shard_failed=1; fail=1; }
-    lines="$lines$(grep '^CONSTANT_TIME' "$log")"$'\n'
+    grep -q "^TEST constant_time SEED=$seed PASS" "$log" || { echo "  shard seed $seed at $bits bits failed"; fail=1; }
   done
-  echo -n "$lines" | sed -E 's/CONSTANT_TIME op=([^ ]+) bits=([0-9]+) shard=([0-9]+) jobs=([0-9]+) cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4 \5 \6 \7 \8/' \
+  grep -h '^CONSTANT_TIME' "$out"/constant_time_${bits}_*.log \
+    | sed -E 's/CONSTANT_TIME op=([^ ]+) bits=([0-9]+) shard=([0-9]+) jobs=([0-9]+) cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4 \5 \6 \7 \8/' \
     | sort -k3n | awk '{ printf "  %-13s %5s %6s %5s %10s %8s %8s %10s\n", $1, $2, $3, $4, $5, $6, $7, $8 }'
-  shards=$(echo -n "$lines" | grep -c '^CONSTANT_TIME')
-  figures=$(echo -n "$lines" | sed -E 's/.*cycles=([0-9]+) p0=([0-9]+) p1=([0-9]+) doorbell=([0-9]+).*/\1 \2 \3 \4/' | sort -u | grep -c .)
-  expected=$([ "$bits" = 1024 ] && echo 8 || echo 4)
-  if [ $shard_failed = 1 ]; then
-    echo "  $bits bits: not compared, because a shard failed"
-  elif [ "$shards" != "$expected" ]; then
-    echo "  $bits bits: $shards of $expected shards reported"; fail=1
-  elif [ "$figures" != 1 ]; then
-    echo "  $bits bits: the shards differ"; fail=1
-  else
-    echo "  $bits bits: every shard gives the same figures"
-  fi
 done
+printf '%s\n' $ct_runs | while IFS=: read -r bits seed; do
+  counts=$(grep -s '^CONSTANT_TIME ' "$out/constant_time_${bits}_$seed.log" | paste -sd '|')
+  echo "$bits $seed ${counts:-missing}"
+done | awk -f "$(dirname "$0")/ct_shards.awk" | sed 's/^/  /' | tee "$out/constant_time.txt"
+grep -q 'RESULT FAIL' "$out/constant_time.txt" && fail=1
 
 exit $fail

@@ -39,4 +39,14 @@ grep -v -E '^\s*(#|$)' "$list" \
   | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ "$bin" "$out" {} \
   | tee "$out/results.txt"
 
+# CONSTANT TIME ACROSS SHARDS
+# Every constant_time line of the list must have left one CONSTANT_TIME line
+# in its log, and the shards of one size must agree on every figure.
+grep -v -E '^\s*(#|$)' "$list" | grep -E '(^|\s)T=constant_time(\s|$)' | while read -r line; do
+  bits=$(sed -n 's/.*BITS=\([^ ]*\).*/\1/p' <<< "$line")
+  seed=$(sed -n 's/.*SEED=\([^ ]*\).*/\1/p' <<< "$line")
+  counts=$(grep -s '^CONSTANT_TIME ' "$out/constant_time_b${bits:-0}_s${seed:-1}.log" | paste -sd '|')
+  echo "${bits:-0} ${seed:-1} ${counts:-missing}"
+done | awk -f "$(dirname "$0")/ct_shards.awk" | tee -a "$out/results.txt"
+
 ! grep -q '^RESULT FAIL' "$out/results.txt"

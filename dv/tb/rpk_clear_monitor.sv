@@ -44,6 +44,7 @@ module rpk_clear_monitor
   int unsigned     aborted_checks = 0;
   int unsigned     dirty_checks = 0;
   int unsigned     aborted_dirty = 0;
+  int unsigned     read_data_dirty = 0;  // secret records with a bank's read data nonzero
 
   // Last interval of each clear, as cycles
   longint unsigned clear_start[NumClears];
@@ -61,6 +62,8 @@ module rpk_clear_monitor
 
   int              nonzero_words;
   string           nonzero_report;
+  int              dirty_banks;
+  string           read_data_report;
 
   initial begin
     foreach (clear_start[k]) begin
@@ -109,6 +112,22 @@ module rpk_clear_monitor
   endfunction
 
 `undef RPK_CLEAR_SCAN
+
+  // Read data of every scratchpad bank, vault banks included
+  function automatic void scan_read_data();
+    logic [WordW-1:0] read_data[NumBanks];
+    read_data[0] = rpk_tb.dut.u_spad.g_bank[0].u_ram.rdata;
+    read_data[1] = rpk_tb.dut.u_spad.g_bank[1].u_ram.rdata;
+    read_data[2] = rpk_tb.dut.u_spad.g_bank[2].u_ram.rdata;
+    read_data[3] = rpk_tb.dut.u_spad.g_bank[3].u_ram.rdata;
+    dirty_banks = 0;
+    read_data_report = "";
+    foreach (read_data[b])
+    if (read_data[b] != '0) begin
+      dirty_banks++;
+      read_data_report = {read_data_report, $sformatf(" bank%0d.rdata=%016h", b, read_data[b])};
+    end
+  endfunction
 
   // Nonzero words of one scratchpad bank, for the reset sweep
   function automatic int bank_words(int bank);
@@ -166,6 +185,21 @@ module rpk_clear_monitor
                           nonzero_report
                           ));
           end
+
+          // Every sweep ends with a read of a zero row, so no bank output
+          // may still hold a word of the job
+          scan_read_data();
+          if (dirty_banks != 0) begin
+            read_data_dirty++;
+            monitor_error($sformatf(
+                          "nonzero read data on %0d of %0d banks at the record AW of a %s job with status 0x%02h:%s",
+                          dirty_banks,
+                          NumBanks,
+                          opcode_name(job_opcode),
+                          record_status,
+                          read_data_report
+                          ));
+          end
         end else if (record_status == 8'(ST_ABORTED)) begin
           // Counted here and failed only by the tests that abort on purpose
           scan_buffers();
@@ -217,7 +251,7 @@ module rpk_clear_monitor
   endfunction
 
   final
-    $display("NOTE clear monitor: %0d secret records (%0d with nonzero words), %0d other ABORTED records (%0d with nonzero words)",
-             secret_checks, dirty_checks, aborted_checks, aborted_dirty);
+    $display("NOTE clear monitor: %0d secret records (%0d with nonzero words, %0d with nonzero bank read data), %0d other ABORTED records (%0d with nonzero words)",
+             secret_checks, dirty_checks, read_data_dirty, aborted_checks, aborted_dirty);
 
 endmodule

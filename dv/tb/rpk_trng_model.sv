@@ -24,6 +24,7 @@ module rpk_trng_model
 
   logic                        valid = 0;
   logic            [WordW-1:0] data = '0;
+  longint unsigned             offer_cycle = 0;  // 0 when no offer is planned
 
   function automatic void model_error(string msg);
     error_count++;
@@ -47,6 +48,12 @@ module rpk_trng_model
     rate = percent;
   endfunction
 
+  // One word with trng_valid first high in cycle `at`, also while starved
+  function automatic void offer_at(longint unsigned at);
+    if (valid) model_error($sformatf("offer_at(%0d) while a word is already offered", at));
+    offer_cycle = at;
+  endfunction
+
   function automatic void clear_log();
     words_taken.delete();
   endfunction
@@ -57,6 +64,13 @@ module rpk_trng_model
     if (rst_n && valid && trng_ready) begin
       words_taken.push_back(data);
       valid = 0;
+    end
+
+    // trng_valid follows one edge later, in cycle + 1
+    if (!valid && offer_cycle != 0 && cycle + 1 >= offer_cycle) begin
+      data = splitmix_next(rng_state);
+      valid = 1;
+      offer_cycle = 0;
     end
 
     if (!valid && !starve && (rate == 100 || (splitmix_next(rng_state) % 100) < 64'(rate))) begin

@@ -5,6 +5,8 @@ localparam int SecCtRsaShards = 8;
 localparam int SecCtSecShards = 4;
 localparam int SecCtSecJobs = 200;
 localparam int SecCtLatency = 20;
+localparam int SecBoundaryTimeout = 16;  // ENTROPY_TIMEOUT of the boundary sweep
+localparam int SecBoundarySpan = 4;  // offsets from T - 4 to T + 4
 
 class rpk_tests_secret extends rpk_tests_keys;
 
@@ -666,7 +668,174 @@ class rpk_tests_secret extends rpk_tests_keys;
     sec_run(0, sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, 8'h03,
                             "slow_source_rsa"), budget);
     u_trng.set_rate(100);
+
+    sec_trng_boundary(budget);
     fw_finish("trng");
+  endtask
+
+  // TIMEOUT BOUNDARY
+  // TRNG port of the last boundary job, as cycles (0 for none)
+  longint unsigned sec_ready_rise;
+  longint unsigned sec_valid_first;
+  longint unsigned sec_handshake;
+  int sec_ready_cycles;
+
+  // Offers the word `offset` cycles after trng_ready rises and follows the
+  // port every cycle. A wait that has lasted `timeout` cycles without a word
+  // has timed out, so trng_ready must stay low from then on. When the wait
+  // ends without a word the job's prediction becomes ENTROPY_TIMEOUT, and a
+  // word taken keeps the prediction of the model.
+  task sec_watch_trng(rpk_model_pkg::rpk_job job, int timeout, int offset);
+    int waited = 0;
+    bit gave_up = 0;
+    sec_ready_rise = 0;
+    sec_valid_first = 0;
+    sec_handshake = 0;
+    sec_ready_cycles = 0;
+    while (!sec_job_done) begin
+      @(posedge clk);
+      if (trng_valid && sec_valid_first == 0) sec_valid_first = cycle_now();
+
+      if (!trng_ready) begin
+        if (waited > 0 && sec_handshake == 0 && !gave_up) begin
+          gave_up = 1;
+          fw_check(waited >= timeout - 1, $sformatf(
+                   "%s: trng_ready fell in cycle %0d after a wait of %0d cycles, ENTROPY_TIMEOUT %0d",
+                   job.name,
+                   cycle_now(),
+                   waited,
+                   timeout
+                   ));
+          job.predicted.status = 8'(rpk_pkg::ST_ENTROPY_TIMEOUT);
+          job.predicted.products_known = 0;
+          job.predicted.products1_known = 0;
+        end
+        continue;
+      end
+
+      sec_ready_cycles++;
+      if (sec_ready_rise == 0) begin
+        sec_ready_rise = cycle_now();
+        u_trng.offer_at(sec_ready_rise + 64'(offset));
+      end
+      if (sec_handshake != 0) continue;
+      if (waited >= timeout || gave_up)
+        fw_fail($sformatf(
+                "%s: trng_ready high in cycle %0d after a wait of %0d cycles without a word, ENTROPY_TIMEOUT %0d",
+                job.name,
+                cycle_now(),
+                waited,
+                timeout
+                ));
+      if (trng_valid) sec_handshake = cycle_now();
+      else waited++;
+    end
+  endtask
+
+  // A word offered on each cycle around the end of one wait, one
+  // MODEXP_SEC job with BLIND per offset
+  task sec_trng_boundary(longint unsigned budget);
+    rpk_key key = sec_named("prime128");
+    rpk_model_pkg::byte_q_t m;
+    rpk_model_pkg::rpk_job job;
+    int slot;
+    if (key == null) return;
+    sec_load(0, key, slot);
+
+    // No word may wait on the port when a sweep job starts
+    u_trng.set_starve(1);
+    sec_trng_drain(slot, key, budget, "boundary_drain_start");
+    fw_write(SecRegEntropyTimeout, 32'(SecBoundaryTimeout));
+
+    for (int offset = SecBoundaryTimeout - SecBoundarySpan;
+         offset <= SecBoundaryTimeout + SecBoundarySpan; offset++) begin
+      sec_message(key, "random", m);
+      job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), slot, key, m, 8'h01, $sformatf(
+                         "boundary_offset_%0d", offset));
+      sec_job_done = 0;
+      fork
+        begin
+          sec_run(0, job, budget);
+          sec_job_done = 1;
+        end
+        sec_watch_trng(job, SecBoundaryTimeout, offset);
+      join
+
+      fw_check(sec_ready_rise != 0, {job.name, ": trng_ready never rose"});
+      fw_check(sec_ready_rise == 0 || sec_valid_first == sec_ready_rise + 64'(offset), $sformatf(
+               "%s: word first offered in cycle %0d, trng_ready rose in cycle %0d",
+               job.name,
+               sec_valid_first,
+               sec_ready_rise
+               ));
+      fw_check(sec_handshake == 0 || sec_record.status != 8'(rpk_pkg::ST_ENTROPY_TIMEOUT),
+               $sformatf(
+               "%s: word taken in cycle %0d, %0d cycles after trng_ready rose, and the job ended with ENTROPY_TIMEOUT",
+               job.name,
+               sec_handshake,
+               sec_handshake - sec_ready_rise
+               ));
+      $display("NOTE trng boundary: offset %0d, trng_ready high %0d cycles, word %s, status %s",
+               offset, sec_ready_cycles,
+               sec_handshake == 0 ? string'("not taken") :
+               $sformatf("taken %0d cycles after the rise", sec_handshake - sec_ready_rise),
+               rpk_model_pkg::status_name(sec_record.status));
+      sec_trng_drain(slot, key, budget, $sformatf("boundary_drain_%0d", offset));
+    end
+    fw_write(SecRegEntropyTimeout, 32'h0);
+    u_trng.set_starve(0);
+  endtask
+
+  // A word left on the port is taken by the next BLIND job
+  task sec_trng_drain(int slot, rpk_key key, longint unsigned budget, string name);
+    rpk_model_pkg::byte_q_t m;
+    if (!u_trng.valid) return;
+    sec_message(key, "random", m);
+    sec_run(0, sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), slot, key, m, 8'h01, name), budget);
+    fw_check(!u_trng.valid, {name, ": the word on the port was not taken"});
+  endtask
+
+  // EXP SLOTS ABOVE 2,048 BITS
+  // One job without BLIND on the key of secret_slot.txt of this size
+  task test_modexp_sec_slot();
+    int bits = test_bits(3072);
+    longint unsigned budget = sec_job_budget(bits);
+    int fd;
+    int slot;
+    int matched = 0;
+    string line;
+
+    sec_setup(60_000_000);
+    fd = $fopen(test_case_path("secret_slot"), "r");
+    if (fd == 0) begin
+      fw_fail("secret_slot case file cannot be opened");
+      fw_finish("modexp_sec_slot");
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      string name, a_hex, out_hex;
+      rpk_key key;
+      rpk_model_pkg::byte_q_t a;
+      rpk_model_pkg::rpk_job job;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "slot key=%s a=%s out=%s", name, a_hex, out_hex) != 3) begin
+        fw_fail({"secret_slot: unparsed line ", line});
+        continue;
+      end
+      key = sec_named(name);
+      if (key == null || key.bits != bits) continue;
+      matched++;
+      void'(rpk_model_pkg::hex_string_bytes(a_hex, a));
+      sec_load(0, key, slot);
+      job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), slot, key, a, 8'h00, {"sec_slot_", name});
+      sec_run(0, job, budget);
+      fw_check(job.predicted.status == 8'(rpk_pkg::ST_OK) &&
+                   rpk_model_pkg::rpk_bn_cmp(job.predicted.result_hex, out_hex) == 0, $sformatf(
+               "%s: model gives %s, Python pow %s", job.name, job.predicted.result_hex, out_hex));
+    end
+    $fclose(fd);
+    fw_check(matched > 0, $sformatf("no secret_slot case at %0d bits", bits));
+    fw_finish("modexp_sec_slot");
   endtask
 
   // RSA-2048 CYCLE TARGET
@@ -707,7 +876,7 @@ class rpk_tests_secret extends rpk_tests_keys;
 
   // CONSTANT TIME
   // Every job of a shard must give the figures of its first job. The shards
-  // are compared with each other by make cycles.
+  // are compared with each other from their CONSTANT_TIME lines.
   function void sec_ct_compare(string name, int index, longint unsigned figures[4],
                                ref longint unsigned first[4], ref int differ);
     if (index == 0) begin
@@ -789,10 +958,12 @@ class rpk_tests_secret extends rpk_tests_keys;
     end
     fw_check(jobs == last_key - first_key, $sformatf(
              "constant_time: %0d of %0d jobs completed OK", jobs, last_key - first_key));
-    $display("CONSTANT_TIME op=%s bits=%0d shard=%0d jobs=%0d cycles=%0d p0=%0d p1=%0d doorbell=%0d %s",
+    // One line per shard in a fixed format, which run_tests.sh and
+    // run_cycles.sh compare across the shards of a run
+    $display("CONSTANT_TIME op=%s bits=%0d shard=%0d jobs=%0d cycles=%0d p0=%0d p1=%0d doorbell=%0d result=%s",
              rsa ? string'("RSA_CRT_PRIV") : string'("MODEXP_SEC"), bits, shard, jobs, first[0], first[1], first[2],
-             first[3], jobs < 2 ? string'("not measured") : differ == 0 ? string'("equal") :
-             string'("DIFFER"));
+             first[3], jobs < 2 ? string'("unmeasured") : differ == 0 ? string'("equal") :
+             string'("differ"));
     fw_finish("constant_time");
   endtask
 
@@ -806,6 +977,7 @@ task automatic run_test_secret(input string name, output bit found);
     "rsa_crt_priv": tests.test_rsa_crt_priv();
     "modexp_sec": tests.test_modexp_sec();
     "modexp_sec_blind": tests.test_modexp_sec_blind();
+    "modexp_sec_slot": tests.test_modexp_sec_slot();
     "trng": tests.test_trng();
     "rsa2048_cycles": tests.test_rsa2048_cycles();
     "constant_time": tests.test_constant_time();

@@ -118,8 +118,8 @@ the cryptography package, and OpenSSL's libcrypto for the reference model.
 | Modular product, s = 1 | quotient-chain bound | 23 | `make cycles` |
 | Accumulator products, 500 random 2,048-bit exponents | mean at most 0.36m | 0.3334m | `make test`, `make cycles` |
 | RSA-2048 CRT with BLIND and VERIFY, 100-cycle reads, doorbell to record AW | at most 750,000 cycles | 686,671 (record count 686,669) | `make test` (`rsa2048_cycles`), `make cycles` |
-| Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make test` per shard, `make cycles` across shards |
-| Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make test` per shard, `make cycles` across shards |
+| Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make cycles` |
+| Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make cycles` |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`idle_all` and the toggle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
@@ -158,8 +158,8 @@ on `rst_n`.
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a known
-weakness. None of them is a listed failing test: every test in
-`dv/tests/test_list.txt` passes.
+weakness. A failing test that is listed as a known issue carries
+`known=<reason>` in `dv/tests/test_list.txt`.
 
 - Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
   ordering and of the key firewall do not exist.
@@ -171,12 +171,8 @@ weakness. None of them is a listed failing test: every test in
   it aims at: about 9.5 for `make test` and 13 for the 32 mutants. The
   secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each,
   and every mutant rebuilds its unit testbench.
-- Constant time is checked for equal counts within each shard of
-  `constant_time` in `make test`. Equality across the shards is checked only
-  by `make cycles`.
-- `MODEXP_SEC` on an EXP slot without `BLIND` runs in the tests only up to
-  2,048 bits, and a key with a wrong dp is not run with `BLIND` and without
-  `VERIFY`, whose result depends on the blinding factor.
+- A key with a wrong dp is not run with `BLIND` and without `VERIFY`,
+  whose result depends on the blinding factor.
 - After an abort, the 64x64 product registers and the last stages of the
   multipliers' N-side pipeline keep words of the aborted product until the
   unit clear that follows. None of them reaches an output.
@@ -184,9 +180,13 @@ weakness. None of them is a listed failing test: every test in
   a secret job, and it is not confirmed whether a write updates the ASAP7
   macro's output, which would leave the previous header word of a slot on
   the bank 2 output after a `KEY_LOAD`. The vault banks are scrubbed with a
-  read of a row that holds only zeros.
+  read of a row that holds only zeros. The clear monitor requires every
+  bank's read data to be zero at the record of every secret job, so every
+  test that runs a secret job fails on this until the working-half sweep
+  ends with the same read.
 - A TRNG word offered in the cycle in which an entropy timeout is detected
-  may be taken and dropped.
+  may be taken and dropped, because `trng_ready` is still high in that
+  cycle. `trng` fails on it at offset T of its timeout sweep.
 - An abort that lands during the final unit clear of a secret job gives an
   `ABORTED` record although the result may already be in the output area,
   as the interface note allows.
