@@ -534,8 +534,7 @@ every scratchpad bank (``u_spad.g_bank[b].u_ram.rdata``, b = 0 to 3), which
 must be zero. A sweep of the working half, like the scrub of the vault banks,
 must end with a read of a zero row in each bank, so that no word of the job
 is left in the SRAM output latches. A nonzero output is an error naming the
-bank and its word, and the count of such records is printed in the monitor's
-final ``NOTE`` line.
+bank and its word.
 
 The monitor also keeps the start and end cycles of the last pair clear
 (``pair_ctl.clearing``), ``AI_CLEAR`` command and working-half sweep, which

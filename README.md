@@ -118,8 +118,8 @@ the cryptography package, and OpenSSL's libcrypto for the reference model.
 | Modular product, s = 1 | quotient-chain bound | 23 | `make cycles` |
 | Accumulator products, 500 random 2,048-bit exponents | mean at most 0.36m | 0.3334m | `make test`, `make cycles` |
 | RSA-2048 CRT with BLIND and VERIFY, 100-cycle reads, doorbell to record AW | at most 750,000 cycles | 686,671 (record count 686,669) | `make test` (`rsa2048_cycles`), `make cycles` |
-| Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make cycles` |
-| Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make cycles` |
+| Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make test` (`constant_time`, compared across shards), `make cycles` |
+| Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make test` (`constant_time`, compared across shards), `make cycles` |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`idle_all` and the toggle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
