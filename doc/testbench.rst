@@ -247,11 +247,14 @@ Other models
      - Knobs and state
      - Behaviour
    * - TRNG
-     - ``set_starve(on)``, ``set_rate(percent)``, ``words_taken[$]``,
-       ``clear_log()``
+     - ``set_starve(on)``, ``set_rate(percent)``, ``offer_at(cycle)``,
+       ``words_taken[$]``, ``clear_log()``
      - Offers a new word from its seeded stream on ``percent`` of idle cycles
        (default 100). Starving stops new offers, and a word already offered
-       stays valid until taken. Every word taken is logged.
+       stays valid until taken. ``offer_at`` offers one word with
+       ``trng_valid`` first high in the given cycle, also while starved, and
+       is an error while a word is already offered. Every word taken is
+       logged.
    * - Key manager
      - ``load_stream(words[$], last_at)``, ``stream_done()``,
        ``set_rate(percent)``, ``words_taken[$]``, ``streams_dropped``,
@@ -313,6 +316,9 @@ is public.
 The TRNG model's ``set_starve`` and ``set_rate`` drive the starvation cases.
 Because the model keeps an offered word valid until it is taken, a job that
 starts while a word is on the port takes that word before it starves.
+``trng`` places single words with ``offer_at`` around the end of a wait, and
+a watcher samples ``trng_valid`` and ``trng_ready`` at every edge of those
+jobs.
 
 Protocol checkers
 -----------------
@@ -544,7 +550,16 @@ the record's ``AWVALID`` first rises:
 A nonzero word at the record of a ``MODEXP_SEC`` or ``RSA_CRT_PRIV`` job
 that passed decode is an error, whatever the record's status. At any other
 ``ABORTED`` record the same scan is counted in ``aborted_dirty`` and printed
-as a ``NOTE``, and only ``clear_abort_public`` fails on it. The monitor also
-keeps the start and end cycles of the last pair clear (``pair_ctl.clearing``),
-``AI_CLEAR`` command and working-half sweep, which ``clear_abort`` uses to
-aim its aborts, and ``bank_words(b)`` for the check after the reset sweep.
+as a ``NOTE``, and only ``clear_abort_public`` fails on it.
+
+At the record of such a secret job the monitor also reads the output of
+every scratchpad bank (``u_spad.g_bank[b].u_ram.rdata``, b = 0 to 3), which
+must be zero. A sweep of the working half, like the scrub of the vault banks,
+must end with a read of a zero row in each bank, so that no word of the job
+is left in the SRAM output latches. A nonzero output is an error naming the
+bank and its word.
+
+The monitor also keeps the start and end cycles of the last pair clear
+(``pair_ctl.clearing``), ``AI_CLEAR`` command and working-half sweep, which
+``clear_abort`` uses to aim its aborts, and ``bank_words(b)`` for the check
+after the reset sweep.
