@@ -8,7 +8,7 @@ of the plan against the requirements added the cases R14 to R19, and a
 code review of the landed public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
 they changed a rule. A code review of the secret path and of power control
-added R24 to R27. Every finding is listed below with its failing case, its
+added R24 to R29. Every finding is listed below with its failing case, its
 severity, the fix now in the design or the specification, and the test or run
 that covers it.
 
@@ -273,3 +273,21 @@ Tests are named as in the test plan (``make sim T=<name>``).
        testbench note's key helper and clear monitor tables, which had been
        swapped, and the scratchpad note's assumption about a write.
      - None. The notes have no test.
+   * - R28
+     - Constant time is compared within each shard of ``constant_time``
+       only. Two shards whose jobs each agree among themselves but not with
+       each other pass ``make test``.
+     - medium
+     - Each shard prints one line with its opcode, size, job count, cycles
+       and product counts, and the last step of the test run compares the
+       lines of all shards of one opcode and size. A missing or unreadable
+       line fails.
+     - ``constant_time`` (``constant_time_all_<op>_<bits>`` in
+       ``make test``).
+   * - R29
+     - ``MODEXP_SEC`` on an EXP slot without ``BLIND`` ran only up to
+       2,048 bits, so the vault layout and the exponent length of the two
+       largest sizes were never exercised on that path.
+     - low
+     - Runs at 3,072 and 4,096 bits were added.
+     - ``modexp_sec_slot`` at 3,072 and 4,096 bits.
