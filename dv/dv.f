@@ -10,4 +10,5 @@ dv/tb/rpk_key_scoreboard.sv
 dv/tb/rpk_qch_model.sv
 dv/tb/rpk_toggle_monitor.sv
 dv/tb/rpk_clear_monitor.sv
+dv/tb/rpk_cover_monitor.sv
 dv/tb/rpk_tb.sv

@@ -374,6 +374,46 @@ module rpk_tb;
       .sweep_busy      (dut.sweep.busy)
   );
 
+  // COVER POINTS
+  rpk_cover_monitor u_cover (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle_count),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .awaddr    (m_axi_awaddr),
+      .awlen     (m_axi_awlen),
+      .awvalid   (m_axi_awvalid),
+      .awready   (m_axi_awready),
+      .wdata     (m_axi_wdata),
+      .wlast     (m_axi_wlast),
+      .wvalid    (m_axi_wvalid),
+      .wready    (m_axi_wready),
+      .bresp     (m_axi_bresp),
+      .bvalid    (m_axi_bvalid),
+      .bready    (m_axi_bready),
+      .araddr    (m_axi_araddr),
+      .arlen     (m_axi_arlen),
+      .arvalid   (m_axi_arvalid),
+      .arready   (m_axi_arready),
+      .rdata     (m_axi_rdata),
+      .rresp     (m_axi_rresp),
+      .rlast     (m_axi_rlast),
+      .rvalid    (m_axi_rvalid),
+      .rready    (m_axi_rready),
+      .km_req    (km_req),
+      .trng_valid(trng_valid),
+      .trng_ready(trng_ready),
+      .qreqn     (qreqn),
+      .qacceptn  (qacceptn),
+      .qdeny     (qdeny)
+  );
+
   // VERDICT HELPERS
   function automatic longint unsigned cycle_now();
     return cycle_count;
@@ -388,7 +428,7 @@ module rpk_tb;
     return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
         int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
         int'(u_apb_chk.error_count) + int'(u_key_sb.error_count) + int'(u_toggle.error_count) +
-        int'(u_clear.error_count);
+        int'(u_clear.error_count) + int'(u_cover.error_count);
   endfunction
 
   // Every port the testbench drives changes DriveSkew after a rising edge,
