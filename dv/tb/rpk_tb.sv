@@ -520,6 +520,7 @@ module rpk_tb;
   `include "rpk_tests_keys.svh"
   `include "rpk_tests_secret.svh"
   `include "rpk_tests_power.svh"
+  `include "rpk_tests_cover.svh"
 
   // VERDICT
   task automatic finish_test();
