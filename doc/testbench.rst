@@ -46,6 +46,10 @@ Structure
    * - ``u_clear``
      - ``rpk_clear_monitor``
      - Unit buffers and the working half at the record of every secret job.
+   * - ``u_cover``
+     - ``rpk_cover_monitor``
+     - The cover points of the test plan, from the APB, AXI, TRNG, key and
+       Q-Channel ports.
 
 The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
 themselves are included into the module (``rpk_fw.svh`` and
@@ -341,6 +345,36 @@ prints an ``ERROR:`` line and is counted in the verdict.
 
 Assertions are disabled while ``rst_n`` is low, except the reset rules. The
 outstanding counts and the burst tracking restart at reset.
+
+Cover monitor
+-------------
+
+``u_cover`` (``rpk_cover_monitor``) holds the cover points of the test plan
+as ``cover property`` statements labelled ``cp_<name>``. It sees the ports
+only and rebuilds each job from them:
+
+* The ring bases, sizes, security, ``PROD`` and ``CONS`` follow the APB
+  writes that complete without ``pslverr`` and the record write responses.
+  Reset restores the reset values.
+* While no job is open, a 4-beat read at a 64-byte aligned address inside a
+  ring's descriptor area is the fetch of the next job. The bytes of every
+  other R beat of the job are kept by address.
+* A single-beat write into a completion area is the job's record. W bursts
+  are paired with their AWs in order, also when the W beats run ahead, and
+  the job ends with the record's write response.
+* At the record the monitor decodes the descriptor, rebuilds A, B and N as
+  the engine loaded them and evaluates the operand corners with the BN
+  functions of the reference model.
+
+A point that samples a record is high for one cycle after both the record's
+AW and its W beat have been seen. The monitor checks one rule itself. A
+record status outside the status table of *Ruacana-PKE interface*, or
+``UNSUPPORTED``, which this build never gives, is an error in the verdict.
+
+Because it sees the ports only, the monitor cannot see the cycle a job's
+fetch is requested inside the block. A job that is aborted before its
+descriptor read gets a record without a descriptor, and only the points on
+the record's status and ring see it.
 
 Keys
 ----

@@ -577,31 +577,607 @@ Known issues and gaps in these tests:
 Cover points
 ------------
 
-The tests reach these points by construction. The logs show them through
-the ``JOB`` lines (opcode, size and status of every job) and the ``NOTE``
-lines. Only the eight reads in flight are checked at run time, and a
-``COVER MISS`` line is printed when the DMA does not reach them. There is no
-covergroup yet.
+The cover points are ``cover property`` statements labelled ``cp_<name>``
+in the cover monitor ``u_cover`` (*Ruacana-PKE testbench*, section Cover
+monitor). ``dv/cover_points.txt`` lists every one of them with a short
+description, and ``make coverage`` fails when a listed point is missing from
+the merged coverage data or has a count of 0. Every point must be hit by a
+line of ``dv/tests/test_list.txt``.
 
-* Every opcode of this build with ``OK`` at s = 1, 2, 3, 5, 16, 24, 32, 48,
-  63 and 64.
-* Every status code the build can return, including each decode reject from
-  a secure and a non-secure ring.
-* ``MODEXP_PUB`` with no negative digit, with negative digits, with the
-  plain-binary rerun, and with a final carry into a new top digit.
-* Operand and output byte offsets 0 to 15, lengths 1 to 512 bytes, and
-  4 KiB crossings.
-* ``BUS_ERROR`` from each of fetch, load and store, with SLVERR and DECERR,
-  and a failed record write.
-* Abort of an idle ring, during the load with eight reads in flight, during
-  the store, and on each cycle around the commit point.
-* Abort at random times on four busy rings, a doorbell during an abort, and
-  an abort 2 to 9 cycles after a doorbell on an idle ring.
-* A W1C of ``DONE`` and of ``ERROR`` on each cycle from 3 before to 3 after
-  the status event, and a doorbell on each cycle around a ``CONS`` update.
-* Ring wrap with both phases at 4 and at 1,024 entries, all four rings with
-  work, a ring disabled during its job.
-* Reset with reads in flight, with a write burst open, and when idle.
+The counts come from a testbench built with ``--coverage-user`` and are read
+from the coverage data with ``verilator_coverage``, because
+``get_coverage()`` returns 0 under Verilator. The tables name one test of
+the list that hits each point, read from coverage runs of 48 of the list's
+tests with such a build. Most points are hit by several.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_status_ok``
+     - Record with status ``OK``
+     - ``modmul`` BITS 61, seed 11
+   * - ``cp_status_bad_opcode``
+     - Record with status ``BAD_OPCODE``
+     - ``corner`` seed 41
+   * - ``cp_status_bad_size``
+     - Record with status ``BAD_SIZE``
+     - ``corner`` seed 41
+   * - ``cp_status_bad_address``
+     - Record with status ``BAD_ADDRESS``
+     - ``corner`` seed 41
+   * - ``cp_status_privilege``
+     - Record with status ``PRIVILEGE``
+     - ``corner`` seed 41
+   * - ``cp_status_slot_empty``
+     - Record with status ``SLOT_EMPTY``
+     - ``corner`` seed 41
+   * - ``cp_status_slot_mismatch``
+     - Record with status ``SLOT_MISMATCH``
+     - ``slot_reject`` seed 67
+   * - ``cp_status_bad_flags``
+     - Record with status ``BAD_FLAGS``
+     - ``corner`` seed 41
+   * - ``cp_status_even_modulus``
+     - Record with status ``EVEN_MODULUS``
+     - ``corner`` seed 41
+   * - ``cp_status_modulus_length``
+     - Record with status ``MODULUS_LENGTH``
+     - ``corner`` seed 41
+   * - ``cp_status_operand_range``
+     - Record with status ``OPERAND_RANGE``
+     - ``corner`` seed 41
+   * - ``cp_status_not_invertible``
+     - Record with status ``NOT_INVERTIBLE``
+     - ``modinv`` BITS 61, seed 31
+   * - ``cp_status_verify_fault``
+     - Record with status ``VERIFY_FAULT``
+     - ``rsa_crt_priv`` BITS 1024, seed 204
+   * - ``cp_status_key_format``
+     - Record with status ``KEY_FORMAT``
+     - ``key_load`` seed 61
+   * - ``cp_status_entropy_timeout``
+     - Record with status ``ENTROPY_TIMEOUT``
+     - ``trng`` seed 240
+   * - ``cp_status_bus_error``
+     - Record with status ``BUS_ERROR``
+     - ``dma`` seed 42
+   * - ``cp_status_aborted``
+     - Record with status ``ABORTED``
+     - ``abort`` seed 43
+
+Opcodes by ring security
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_modmul_secure``
+     - ``MODMUL`` with ``OK`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_modmul_nonsecure``
+     - ``MODMUL`` with ``OK`` on a non-secure ring
+     - ``modmul`` BITS 61, seed 11
+   * - ``cp_modexp_pub_secure``
+     - ``MODEXP_PUB`` with ``OK`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_modexp_pub_nonsecure``
+     - ``MODEXP_PUB`` with ``OK`` on a non-secure ring
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_modinv_secure``
+     - ``MODINV`` with ``OK`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_modinv_nonsecure``
+     - ``MODINV`` with ``OK`` on a non-secure ring
+     - ``modinv`` BITS 61, seed 31
+   * - ``cp_modexp_sec_secure``
+     - ``MODEXP_SEC``, exponent in memory, with ``OK`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_modexp_sec_nonsecure``
+     - ``MODEXP_SEC``, exponent in memory, with ``OK`` on a non-secure ring
+     - ``corner`` seed 41
+   * - ``cp_modexp_sec_slot_secure``
+     - ``MODEXP_SEC`` with ``SLOT_EXP`` and ``OK`` on a secure ring
+     - ``key_load`` seed 61
+   * - ``cp_modexp_sec_slot_nonsecure``
+     - ``MODEXP_SEC`` with ``SLOT_EXP`` on a non-secure ring, ``PRIVILEGE``
+     - ``corner`` seed 41
+   * - ``cp_rsa_crt_priv_secure``
+     - ``RSA_CRT_PRIV`` with ``OK`` on a secure ring
+     - ``key_load`` seed 61
+   * - ``cp_rsa_crt_priv_nonsecure``
+     - ``RSA_CRT_PRIV`` on a non-secure ring, ``PRIVILEGE``
+     - ``corner`` seed 41
+   * - ``cp_key_load_secure``
+     - ``KEY_LOAD`` with ``OK`` on a secure ring
+     - ``key_load`` seed 61
+   * - ``cp_key_load_nonsecure``
+     - ``KEY_LOAD`` on a non-secure ring, ``PRIVILEGE``
+     - ``corner`` seed 41
+   * - ``cp_zeroize_secure``
+     - ``ZEROIZE`` with ``OK`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_zeroize_nonsecure``
+     - ``ZEROIZE`` on a non-secure ring, ``PRIVILEGE``
+     - ``corner`` seed 41
+
+Decode rejects by ring security
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_reject_bad_opcode_secure``
+     - ``BAD_OPCODE`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_opcode_nonsecure``
+     - ``BAD_OPCODE`` on a non-secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_flags_secure``
+     - ``BAD_FLAGS`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_flags_nonsecure``
+     - ``BAD_FLAGS`` on a non-secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_privilege_nonsecure``
+     - ``PRIVILEGE`` on a non-secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_slot_empty_secure``
+     - ``SLOT_EMPTY`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_slot_mismatch_secure``
+     - ``SLOT_MISMATCH`` on a secure ring
+     - ``slot_reject`` seed 67
+   * - ``cp_reject_bad_size_secure``
+     - ``BAD_SIZE`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_size_nonsecure``
+     - ``BAD_SIZE`` on a non-secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_address_secure``
+     - ``BAD_ADDRESS`` on a secure ring
+     - ``corner`` seed 41
+   * - ``cp_reject_bad_address_nonsecure``
+     - ``BAD_ADDRESS`` on a non-secure ring
+     - ``corner`` seed 41
+
+Operands and recoding
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_pub_exp_zero``
+     - ``MODEXP_PUB`` with ``OK`` and a masked exponent of 0
+     - ``corner`` seed 41
+   * - ``cp_pub_exp_one``
+     - ``MODEXP_PUB`` with ``OK`` and a masked exponent of 1
+     - ``corner`` seed 41
+   * - ``cp_pub_base_zero``
+     - ``MODEXP_PUB`` with ``OK``, base 0 and a nonzero exponent
+     - ``corner`` seed 41
+   * - ``cp_pub_zero_pow_zero``
+     - ``MODEXP_PUB`` with ``OK``, base 0 and exponent 0
+     - ``corner`` seed 41
+   * - ``cp_pub_base_n_minus_1``
+     - ``MODEXP_PUB`` with ``OK`` and base N-1
+     - ``corner`` seed 41
+   * - ``cp_pub_base_at_least_n``
+     - ``MODEXP_PUB`` with base at least N, ``OPERAND_RANGE``
+     - ``corner`` seed 41
+   * - ``cp_modmul_b_at_least_n``
+     - ``MODMUL`` with A below N and B at least N, ``OPERAND_RANGE``
+     - ``corner`` seed 41
+   * - ``cp_even_modulus``
+     - Even N as loaded, ``EVEN_MODULUS``
+     - ``corner`` seed 41
+   * - ``cp_one_word_modulus``
+     - Job with N from memory, s = 1 and ``OK``
+     - ``modmul`` BITS 61, seed 11
+   * - ``cp_sec_exp_zero``
+     - ``MODEXP_SEC``, exponent in memory, ``OK`` and exponent 0
+     - ``corner`` seed 41
+   * - ``cp_sec_exp_one``
+     - ``MODEXP_SEC``, exponent in memory, ``OK`` and exponent 1
+     - ``corner`` seed 41
+   * - ``cp_sec_base_zero``
+     - ``MODEXP_SEC``, exponent in memory, ``OK`` and base 0
+     - ``corner`` seed 41
+   * - ``cp_sec_base_n_minus_1``
+     - ``MODEXP_SEC``, exponent in memory, ``OK`` and base N-1
+     - ``modexp_sec`` BITS 61, seed 211
+   * - ``cp_modinv_shared_factor``
+     - ``MODINV`` of a value sharing a factor with N, ``NOT_INVERTIBLE``
+     - ``modinv`` BITS 61, seed 31
+   * - ``cp_pub_no_negative_digit``
+     - ``MODEXP_PUB`` with ``OK`` whose signed-digit form has no negative digit
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_pub_negative_digits``
+     - ``MODEXP_PUB`` with ``OK``, negative digits and no rerun
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_pub_recode_carry``
+     - ``MODEXP_PUB`` with ``OK`` whose recoding carries into a digit at position ebits
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_pub_rerun_shared_factor``
+     - ``MODEXP_PUB`` with ``OK``, a nonzero base sharing a factor with N, binary rerun
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_pub_rerun_base_zero``
+     - ``MODEXP_PUB`` with ``OK``, base 0 and negative digits, binary rerun
+     - ``corner`` seed 41
+
+Public opcodes by size
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_modmul_s1``
+     - ``MODMUL`` with ``OK`` at s = 1
+     - ``modmul`` BITS 61, seed 11
+   * - ``cp_modmul_s2``
+     - ``MODMUL`` with ``OK`` at s = 2
+     - ``modmul`` BITS 128, seed 12
+   * - ``cp_modmul_s3``
+     - ``MODMUL`` with ``OK`` at s = 3
+     - ``modmul`` BITS 190, seed 13
+   * - ``cp_modmul_s5``
+     - ``MODMUL`` with ``OK`` at s = 5
+     - ``modmul`` BITS 300, seed 14
+   * - ``cp_modmul_s16``
+     - ``MODMUL`` with ``OK`` at s = 16
+     - ``modmul`` BITS 1000, seed 15
+   * - ``cp_modmul_s24``
+     - ``MODMUL`` with ``OK`` at s = 24
+     - ``modmul`` BITS 1500, seed 16
+   * - ``cp_modmul_s32``
+     - ``MODMUL`` with ``OK`` at s = 32
+     - ``modmul`` BITS 2048, seed 17
+   * - ``cp_modmul_s48``
+     - ``MODMUL`` with ``OK`` at s = 48
+     - ``modmul`` BITS 3072, seed 18
+   * - ``cp_modmul_s63``
+     - ``MODMUL`` with ``OK`` at s = 63
+     - ``modmul`` BITS 4000, seed 19
+   * - ``cp_modmul_s64``
+     - ``MODMUL`` with ``OK`` at s = 64
+     - ``modmul`` BITS 4096, seed 20
+   * - ``cp_modexp_pub_s1``
+     - ``MODEXP_PUB`` with ``OK`` at s = 1
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_modexp_pub_s2``
+     - ``MODEXP_PUB`` with ``OK`` at s = 2
+     - ``modexp_pub`` BITS 128, seed 22
+   * - ``cp_modexp_pub_s3``
+     - ``MODEXP_PUB`` with ``OK`` at s = 3
+     - ``modexp_pub`` BITS 190, seed 23
+   * - ``cp_modexp_pub_s5``
+     - ``MODEXP_PUB`` with ``OK`` at s = 5
+     - ``modexp_pub`` BITS 300, seed 24
+   * - ``cp_modexp_pub_s16``
+     - ``MODEXP_PUB`` with ``OK`` at s = 16
+     - ``modexp_pub`` BITS 1000, seed 25
+   * - ``cp_modexp_pub_s24``
+     - ``MODEXP_PUB`` with ``OK`` at s = 24
+     - ``modexp_pub`` BITS 1500, seed 26
+   * - ``cp_modexp_pub_s32``
+     - ``MODEXP_PUB`` with ``OK`` at s = 32
+     - ``modexp_pub`` BITS 2048, seed 27
+   * - ``cp_modexp_pub_s48``
+     - ``MODEXP_PUB`` with ``OK`` at s = 48
+     - ``modexp_pub`` BITS 3072, seed 28
+   * - ``cp_modexp_pub_s63``
+     - ``MODEXP_PUB`` with ``OK`` at s = 63
+     - ``modexp_pub`` BITS 4000, seed 29
+   * - ``cp_modexp_pub_s64``
+     - ``MODEXP_PUB`` with ``OK`` at s = 64
+     - ``modexp_pub`` BITS 4096, seed 30
+   * - ``cp_modinv_s1``
+     - ``MODINV`` with ``OK`` at s = 1
+     - ``modinv`` BITS 61, seed 31
+   * - ``cp_modinv_s2``
+     - ``MODINV`` with ``OK`` at s = 2
+     - ``modinv`` BITS 128, seed 32
+   * - ``cp_modinv_s3``
+     - ``MODINV`` with ``OK`` at s = 3
+     - ``modinv`` BITS 190, seed 33
+   * - ``cp_modinv_s5``
+     - ``MODINV`` with ``OK`` at s = 5
+     - ``modinv`` BITS 300, seed 34
+   * - ``cp_modinv_s16``
+     - ``MODINV`` with ``OK`` at s = 16
+     - ``modinv`` BITS 1000, seed 35
+   * - ``cp_modinv_s24``
+     - ``MODINV`` with ``OK`` at s = 24
+     - ``modinv`` BITS 1500, seed 36
+   * - ``cp_modinv_s32``
+     - ``MODINV`` with ``OK`` at s = 32
+     - ``modinv`` BITS 2048, seed 37
+   * - ``cp_modinv_s48``
+     - ``MODINV`` with ``OK`` at s = 48
+     - ``modinv`` BITS 3072, seed 38
+   * - ``cp_modinv_s63``
+     - ``MODINV`` with ``OK`` at s = 63
+     - ``modinv`` BITS 4000, seed 39
+   * - ``cp_modinv_s64``
+     - ``MODINV`` with ``OK`` at s = 64
+     - ``modinv`` BITS 4096, seed 40
+
+Secret jobs and keys
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_rsa_blind_verify``
+     - ``RSA_CRT_PRIV`` with ``BLIND``, ``VERIFY`` and ``OK``
+     - ``slot_reject`` seed 67
+   * - ``cp_sec_slot_blind``
+     - ``MODEXP_SEC`` with ``SLOT_EXP``, ``BLIND`` and ``OK``
+     - ``slot_reject`` seed 67
+   * - ``cp_key_load_rsa``
+     - ``KEY_LOAD`` of an RSA key with ``OK``
+     - ``key_load`` seed 61
+   * - ``cp_key_load_exp``
+     - ``KEY_LOAD`` of an EXP key with ``OK``
+     - ``key_load`` seed 61
+   * - ``cp_key_load_aborted``
+     - ``KEY_LOAD`` ended by ``ABORTED``
+     - ``key_load`` seed 61
+   * - ``cp_zeroize_all``
+     - ``ZEROIZE`` with ``ALL`` and ``OK``
+     - ``corner`` seed 41
+   * - ``cp_zeroize_aborted``
+     - ``ZEROIZE`` ended by ``ABORTED``
+     - ``zeroize`` seed 68
+   * - ``cp_trng_starve_rsa_blind``
+     - TRNG wait of 256 cycles in an ``RSA_CRT_PRIV`` job with ``BLIND``
+     - ``trng`` seed 240
+   * - ``cp_trng_starve_sec_blind``
+     - TRNG wait of 256 cycles in a ``MODEXP_SEC`` job with ``BLIND``
+     - ``trng`` seed 240
+
+DMA
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_offsets_all_a``
+     - Byte offsets 0 to 15 of A seen on jobs with ``OK``
+     - ``dma`` seed 42
+   * - ``cp_offsets_all_b``
+     - Byte offsets 0 to 15 of B seen on jobs with ``OK``
+     - ``dma`` seed 42
+   * - ``cp_offsets_all_n``
+     - Byte offsets 0 to 15 of N seen on jobs with ``OK``
+     - ``dma`` seed 42
+   * - ``cp_offsets_all_out``
+     - Byte offsets 0 to 15 of the output seen on jobs with ``OK``
+     - ``dma`` seed 42
+   * - ``cp_operand_length_one``
+     - Operand of 1 byte on a job with ``OK``
+     - ``modexp_pub`` BITS 61, seed 21
+   * - ``cp_operand_length_512``
+     - Operand of 512 bytes on a job with ``OK``
+     - ``modmul`` BITS 4096, seed 20
+   * - ``cp_operand_length_zero``
+     - Operand of 0 bytes on a job with ``OK``
+     - ``corner`` seed 41
+   * - ``cp_operand_4k_crossing``
+     - Operand across a 4 KiB boundary on a job with ``OK``
+     - ``modmul`` BITS 2048, seed 17
+   * - ``cp_output_4k_crossing``
+     - Output across a 4 KiB boundary on a job with ``OK``
+     - ``modmul`` BITS 4000, seed 19
+   * - ``cp_bus_error_fetch_slverr``
+     - ``BUS_ERROR`` from ``SLVERR`` on the descriptor fetch
+     - ``dma`` seed 42
+   * - ``cp_bus_error_fetch_decerr``
+     - ``BUS_ERROR`` from ``DECERR`` on the descriptor fetch
+     - ``dma`` seed 42
+   * - ``cp_bus_error_load_slverr``
+     - ``BUS_ERROR`` from ``SLVERR`` on an operand load
+     - ``dma`` seed 42
+   * - ``cp_bus_error_load_decerr``
+     - ``BUS_ERROR`` from ``DECERR`` on an operand load
+     - ``dma`` seed 42
+   * - ``cp_bus_error_store_slverr``
+     - ``BUS_ERROR`` from ``SLVERR`` on the result store
+     - ``dma`` seed 42
+   * - ``cp_bus_error_store_decerr``
+     - ``BUS_ERROR`` from ``DECERR`` on the result store
+     - ``dma`` seed 42
+   * - ``cp_record_write_error``
+     - Error response to a record write
+     - ``dma`` seed 42
+
+Abort
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_abort_idle_ring``
+     - ``ABORT`` of a ring without work or a running job
+     - ``abort`` seed 43
+   * - ``cp_abort_reads_8``
+     - ``ABORT`` of the running job with eight reads in flight
+     - ``abort`` seed 43
+   * - ``cp_abort_store``
+     - ``ABORT`` of the running job during its result store
+     - ``abort`` seed 43
+   * - ``cp_abort_commit_before``
+     - ``ABORT`` after the result store ended and before the record ``AWVALID``, ``ABORTED`` record
+     - ``abort`` seed 43
+   * - ``cp_abort_commit_at``
+     - ``ABORT`` access phase in the cycle the record ``AWVALID`` first rises
+     - ``abort`` seed 43
+   * - ``cp_abort_commit_after``
+     - ``ABORT`` after the record ``AWVALID`` rose, before its response
+     - ``abort`` seed 43
+   * - ``cp_abort_four_rings_busy``
+     - ``ABORT`` while all four rings have work
+     - ``cover_busy_abort`` seed 91
+   * - ``cp_abort_after_doorbell``
+     - ``ABORT`` 2 to 9 cycles after a doorbell on an idle ring
+     - ``doorbell_race`` seed 52
+   * - ``cp_doorbell_during_abort``
+     - Doorbell of a ring whose aborted job has not ended
+     - ``abort`` seed 43
+
+Rings
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_ring_phase0_4``
+     - Record with phase 0 on a 4-entry ring
+     - ``rings`` seed 44
+   * - ``cp_ring_phase0_1024``
+     - Record with phase 0 on a 1,024-entry ring
+     - ``rings`` seed 44
+   * - ``cp_ring_above_4g``
+     - Record written above 4 GiB
+     - ``rings`` seed 44
+   * - ``cp_all_rings_work``
+     - All four rings with work at once
+     - ``rings`` seed 44
+   * - ``cp_disable_during_job``
+     - ``ENABLE`` cleared on the ring of the running job
+     - ``rings`` seed 44
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_reset_reads``
+     - Reset with reads in flight, APB setup in the first cycle after it
+     - ``reset`` seed 45
+   * - ``cp_reset_write``
+     - Reset with a write burst open, APB setup in the first cycle after it
+     - ``reset`` seed 45
+   * - ``cp_reset_key_load``
+     - Reset with ``km_req`` high, APB setup in the first cycle after it
+     - ``key_load`` seed 61
+   * - ``cp_reset_sweep``
+     - Reset during the reset sweep, APB setup in the first cycle after it
+     - ``reset_ports`` seed 82
+   * - ``cp_reset_stopped``
+     - Reset in a granted ``Q_STOPPED``, APB setup in the first cycle after it
+     - ``reset_ports`` seed 82
+   * - ``cp_reset_idle``
+     - Reset of an idle block, APB setup in the first cycle after it
+     - ``reset`` seed 45
+
+Q-Channel
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Name
+     - Samples
+     - Hit by
+   * - ``cp_qch_request_job``
+     - ``qreqn`` falls during a job
+     - ``qch`` seed 81
+   * - ``cp_qch_deny_job``
+     - ``qdeny`` rises during a job
+     - ``qch`` seed 81
+   * - ``cp_qch_deny_sweep``
+     - ``qdeny`` rises during the reset sweep
+     - ``qch`` seed 81
+   * - ``cp_qch_deny_record``
+     - ``qdeny`` rises after the record AW, before its response
+     - ``qch`` seed 81
+   * - ``cp_qch_accept``
+     - ``qacceptn`` falls, request granted
+     - ``qch`` seed 81
+
+Some points of the earlier prose list are not cover properties:
+
+* The W1C of ``DONE`` and ``ERROR`` on each cycle from 3 before to 3 after
+  the status event, and the doorbell on each cycle around a ``CONS``
+  update. The event cycle lies inside the block, so ``irq_race`` and
+  ``doorbell_race`` check these offsets themselves and fail when one is
+  missed.
+* The secret opcodes at each size of the sized tests. ``MODEXP_SEC`` has no
+  test at s = 24 and ``RSA_CRT_PRIV`` runs at its key sizes only, so the
+  size points cover ``MODMUL``, ``MODEXP_PUB`` and ``MODINV``.
+* ``UNSUPPORTED``, which this build never gives, and ``NOT_INVERTIBLE``
+  from an RSA blinding factor, which a working TRNG gives with probability
+  below 2^-100. The monitor reports an ``UNSUPPORTED`` record as an error.
+* An abort on each cycle around the commit point. The monitor cannot see a
+  commit point that an abort prevented, so its points are an abort between
+  the end of the store and the record, an abort in the first cycle of the
+  record's ``AWVALID`` and an abort after it. ``abort`` sweeps every offset
+  from 8 cycles before to 4 after the commit point of a reference run.
+
+One directed test was added for a point no other test reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``cover_busy_abort``
+     - 91
+     - Two 1,024-bit ``MODMUL`` jobs on each of four rings, two secure and
+       two non-secure. Once ``STATUS`` shows a running job, its ring is
+       aborted, and so is the ring two places on, which has work but no
+       running job. The running ring must record ``ABORTED`` at its first
+       index and nothing at its second, the waiting ring must record and
+       fetch nothing, and both must read ``ENABLE`` clear. The other two
+       rings run both jobs. After both rings are enabled again, every
+       remaining job must run and match the model.
 
 Planned tests for parts not in this build
 -----------------------------------------
