@@ -123,6 +123,7 @@ module rpk_cover_monitor
   bit job_store = 0;
   bit job_record_aw = 0;
   bit job_abort_late = 0;  // aborted between the end of the store and the record
+  longint unsigned job_commit_cycle = 0;
 
   // RESET AND Q-CHANNEL
   bit rst_seen_high = 0;
@@ -301,6 +302,19 @@ module rpk_cover_monitor
     rec_fetch_error = rec_desc && job_desc_error;
     if (job_abort_late && rec_status == ST_ABORTED) ev_commit_before = 1;
 
+    // The abort access phase ends at the edge after its cycle, so an access
+    // phase in the cycle just before the commit point may go either way.
+    if (rec_desc && job_abort) begin
+      if (job_abort_cycle + 1 < job_commit_cycle && rec_status != ST_ABORTED)
+        monitor_error($sformatf(
+                      "ring %0d abort access phase at cycle %0d, record AWVALID from %0d with status 0x%02h, expected ABORTED",
+                      ring, job_abort_cycle, job_commit_cycle, rec_status));
+      if (job_abort_cycle >= job_commit_cycle && rec_status == ST_ABORTED)
+        monitor_error($sformatf(
+                      "ring %0d abort access phase at cycle %0d, in or after the commit point at %0d, gave ABORTED",
+                      ring, job_abort_cycle, job_commit_cycle));
+    end
+
     if (!(rec_status inside {ST_OK, ST_BAD_OPCODE, ST_BAD_SIZE, ST_BAD_ADDRESS, ST_PRIVILEGE,
                              ST_SLOT_EMPTY, ST_SLOT_MISMATCH, ST_BAD_FLAGS, ST_EVEN_MODULUS,
                              ST_MODULUS_LENGTH, ST_OPERAND_RANGE, ST_NOT_INVERTIBLE,
@@ -467,8 +481,8 @@ module rpk_cover_monitor
       RegAbort: begin
         if (pwdata[0]) begin
           if (job_open && job_ring == ring) begin
+            if (!job_abort) job_abort_cycle = cycle;
             job_abort = 1;
-            job_abort_cycle = cycle;
             if (reads.size() == MaxReads) ev_abort_reads = 1;
             if (job_store && !job_record_aw) begin
               if (store_open()) ev_abort_store = 1;
@@ -532,8 +546,9 @@ module rpk_cover_monitor
     // Commit point: the first cycle with the record's AWVALID high
     if (awvalid && !aw_waiting) begin
       int ring = cpl_ring(64'(awaddr));
-      if (ring >= 0 && awlen == 8'd0 && job_open && job_ring == ring && job_abort) begin
-        if (job_abort_cycle == cycle) ev_commit_at = 1;
+      if (ring >= 0 && awlen == 8'd0 && job_open && job_ring == ring) begin
+        job_commit_cycle = cycle;
+        if (job_abort && job_abort_cycle == cycle) ev_commit_at = 1;
       end
     end
     aw_waiting = awvalid && !awready;
