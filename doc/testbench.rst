@@ -367,9 +367,16 @@ only and rebuilds each job from them:
   functions of the reference model.
 
 A point that samples a record is high for one cycle after both the record's
-AW and its W beat have been seen. The monitor checks one rule itself. A
-record status outside the status table of *Ruacana-PKE interface*, or
-``UNSUPPORTED``, which this build never gives, is an error in the verdict.
+AW and its W beat have been seen. The monitor also checks two rules of
+*Ruacana-PKE interface*, and a violation is an error in the verdict:
+
+* A record status must be in the status table and must not be
+  ``UNSUPPORTED``, which this build never gives.
+* A job whose ``ABORT`` access phase lies two or more cycles before the
+  first cycle of its record's ``AWVALID`` must record ``ABORTED``, and a job
+  whose ``ABORT`` access phase lies in or after that cycle must not. The
+  access phase ends at the edge after its cycle, so an access phase in the
+  cycle just before the commit point may go either way.
 
 Because it sees the ports only, the monitor cannot see the cycle a job's
 fetch is requested inside the block. A job that is aborted before its

@@ -1259,7 +1259,9 @@ Known issues and gaps
   against a predicted value.
 * The abort sweep lets the outcome go either way within one cycle of the
   commit point, because the testbench sees the end of the ``ABORT`` access
-  phase only to within one cycle.
+  phase only to within one cycle. The cover monitor checks the outcome of
+  every aborted job in every test at the other offsets, from the port
+  cycles themselves.
 
 Key slots
 ---------
