@@ -587,7 +587,7 @@ line of ``dv/tests/test_list.txt``.
 The counts come from a testbench built with ``--coverage-user`` and are read
 from the coverage data with ``verilator_coverage``, because
 ``get_coverage()`` returns 0 under Verilator. The tables name one test of
-the list that hits each point, read from coverage runs of 48 of the list's
+the list that hits each point, read from coverage runs of 53 of the list's
 tests with such a build. Most points are hit by several.
 
 Status codes

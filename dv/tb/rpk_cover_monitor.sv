@@ -1,4 +1,3 @@
-// Every cover point is labelled cp_<name> and listed in dv/cover_points.txt.
 `define RPK_COVER(name, expr) cp_``name: cover property (@(posedge clk) (expr));
 
 module rpk_cover_monitor
@@ -883,3 +882,6 @@ module rpk_cover_monitor
   `RPK_COVER(qch_accept, ev_q_accept)
 
 endmodule
+
+`undef RPK_COVER_SIZE
+`undef RPK_COVER
