@@ -1159,7 +1159,8 @@ Some points of the earlier prose list are not cover properties:
   record's ``AWVALID`` and an abort after it. ``abort`` sweeps every offset
   from 8 cycles before to 4 after the commit point of a reference run.
 
-One directed test was added for a point no other test reached:
+``cover_busy_abort`` is the directed test for ``cp_abort_four_rings_busy``,
+which ``stress`` seeds 50 and 150 do not reach:
 
 .. list-table::
    :header-rows: 1
