@@ -50,6 +50,10 @@ Structure
      - ``rpk_host_idle_monitor``
      - Register toggles of the ungated host and power control in the idle
        window, bound into ``rpk_top``.
+   * - ``u_cover``
+     - ``rpk_cover_monitor``
+     - The cover points of the test plan, from the APB, AXI, TRNG, key and
+       Q-Channel ports.
 
 The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
 themselves are included into the module (``rpk_fw.svh`` and
@@ -351,6 +355,43 @@ prints an ``ERROR:`` line and is counted in the verdict.
 
 Assertions are disabled while ``rst_n`` is low, except the reset rules. The
 outstanding counts and the burst tracking restart at reset.
+
+Cover monitor
+-------------
+
+``u_cover`` (``rpk_cover_monitor``) holds the cover points of the test plan
+as ``cover property`` statements labelled ``cp_<name>``. It sees the ports
+only and rebuilds each job from them:
+
+* The ring bases, sizes, security, ``PROD`` and ``CONS`` follow the APB
+  writes that complete without ``pslverr`` and the record write responses.
+  Reset restores the reset values.
+* While no job is open, a 4-beat read at a 64-byte aligned address inside a
+  ring's descriptor area is the fetch of the next job. The bytes of every
+  other R beat of the job are kept by address.
+* A single-beat write into a completion area is the job's record. W bursts
+  are paired with their AWs in order, also when the W beats run ahead, and
+  the job ends with the record's write response.
+* At the record the monitor decodes the descriptor, rebuilds A, B and N as
+  the engine loaded them and evaluates the operand corners with the BN
+  functions of the reference model.
+
+A point that samples a record is high for one cycle after both the record's
+AW and its W beat have been seen. The monitor also checks two rules of
+*Ruacana-PKE interface*, and a violation is an error in the verdict:
+
+* A record status must be in the status table and must not be
+  ``UNSUPPORTED``, which this build never gives.
+* A job whose ``ABORT`` access phase lies two or more cycles before the
+  first cycle of its record's ``AWVALID`` must record ``ABORTED``, and a job
+  whose ``ABORT`` access phase lies in or after that cycle must not. The
+  access phase ends at the edge after its cycle, so an access phase in the
+  cycle just before the commit point may go either way.
+
+Because it sees the ports only, the monitor cannot see the cycle a job's
+fetch is requested inside the block. A job that is aborted before its
+descriptor read gets a record without a descriptor, and only the points on
+the record's status and ring see it.
 
 Keys
 ----
