@@ -479,8 +479,10 @@ module rpk_host_sched
         end
       end
 
+      // An abort in the cycle the last sweep ends starts a unit clear, which
+      // the record must wait for as well.
       S_SWEEP_WAIT: begin
-        if (sweep_seen_q && !sweep.busy && !job_abort_q) begin
+        if (sweep_seen_q && !sweep.busy && !job_abort_q && !abort_hit) begin
           state_d = sweep_owed ? S_SWEEP_REQ : S_RECORD;
         end
       end
