@@ -1,4 +1,6 @@
 dv/checkers/rpk_host_checker.sv
+dv/checkers/rpk_ring_ghost.sv
+dv/checkers/rpk_ring_order_checker.sv
 dv/checkers/rpk_dma_fifo_checker.sv
 dv/checkers/rpk_dma_checker.sv
 dv/checkers/rpk_spad_checker.sv

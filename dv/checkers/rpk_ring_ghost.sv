@@ -1,0 +1,258 @@
+// Ghost ring state of the ring-order checks, shared by the bound checker and the formal proof.
+module rpk_ring_ghost
+  import rpk_pkg::*;
+  import rpk_host_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic [ApbAw-1:0] paddr,
+    input logic             psel,
+    input logic             penable,
+    input logic             pwrite,
+    input logic [ApbDw-1:0] pwdata,
+    input logic             pslverr,
+    input logic             hold,
+
+    // DMA command port
+    input dma_cmd_t cmd,
+    input logic     cmd_valid,
+    input logic     cmd_ready,
+    input logic     dma_abort,
+    input logic     dma_done,
+    input logic     dma_err,
+    input logic     record_issued,
+
+    // sequencer and key port
+    input logic job_start,
+    input logic job_abort,
+    input logic job_done,
+    input logic key_start,
+    input logic key_done,
+
+    // ring of the job the host picked
+    input logic [RingW-1:0] job_ring,
+
+    // accepted register writes
+    output logic [NumRings-1:0] write_size,
+    output logic [NumRings-1:0] write_locked,  // a base or SIZE
+    output logic [NumRings-1:0] write_abort,
+
+    // ghost rings
+    output logic [NumRings-1:0][RingIdxW-1:0] mask,
+    output logic [NumRings-1:0][RingIdxW-1:0] prod_q,
+    output logic [NumRings-1:0][RingIdxW-1:0] cons_q,  // advanced by each record written
+    output logic [NumRings-1:0][RingIdxW-1:0] posted,  // posted and not yet recorded
+    output logic [NumRings-1:0]               enable_q,
+    output logic [NumRings-1:0]               ready_q,  // the spec's pick rule, last cycle
+    output logic [NumRings-1:0][         1:0] fetched_q,
+    output logic [NumRings-1:0][         1:0] recorded_q,
+    output logic                              hold_q,
+
+    // ghost job
+    output logic                fetch_new,  // first cycle a FETCH is presented
+    output logic                open_q,  // fetched, record response not back
+    output logic                open_now,
+    output logic [   RingW-1:0] ring_q,
+    output logic [   RingW-1:0] ring_now,
+    output logic [RingIdxW-1:0] index_q,
+    output logic                aborted_q,  // an abort hit before the commit point
+    output logic                early_abort_q,  // and before the descriptor arrived
+    output logic                committed_q,
+    output logic                committed_now,
+    output logic                desc_read_q,  // the FETCH's done has been seen
+
+    // DMA responses
+    output logic [   2:0] outstanding_q,
+    output logic          accept,
+    output logic          accept_q,
+    output logic          record_present,
+    output logic          record_accept,
+    output logic          record_out_q,  // RECORD accepted, its done not seen
+    output logic          record_seen_q,  // its AWVALID has been raised
+    output logic          record_abort_q,  // an abort reached it
+    output logic [   7:0] record_status_q,
+    output logic          record_issued_q,
+    output logic          dma_abort_q,
+    output logic          commit,  // first cycle of the record's AWVALID
+    output logic          record_end,  // the RECORD's done
+    output logic          record_written,  // and its AWVALID had been raised
+    output logic          job_run_q,
+    output logic          job_aborted_q,  // since its start
+    output logic          key_run_q,
+    output record_t       cmd_record
+);
+
+  // APB WRITES
+  logic                write_ok;
+  logic [   RingW-1:0] write_ring;
+  logic [NumRings-1:0] write_ctrl;
+  logic [NumRings-1:0] write_prod;
+  logic [NumRings-1:0] stop_now;
+
+  assign write_ok = rst_n && psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage);
+  assign write_ring = paddr[7:6];
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      logic hit;
+      hit             = write_ok && (write_ring == RingW'(r));
+      write_size[r]   = hit && (paddr[5:0] == 6'h10);
+      write_ctrl[r]   = hit && (paddr[5:0] == 6'h14);
+      write_prod[r]   = hit && (paddr[5:0] == 6'h18);
+      write_abort[r]  = hit && (paddr[5:0] == 6'h28) && pwdata[0];
+      write_locked[r] = write_size[r] || (hit && (paddr[5:4] == 2'b00));
+      stop_now[r]     = write_abort[r] || (write_ctrl[r] && !pwdata[CtrlEnable]);
+    end
+  end
+
+  // COMMAND PORT
+  logic present_fetch;
+  logic fetch_wait_q;
+
+  assign accept         = cmd_valid && cmd_ready;
+  assign present_fetch  = cmd_valid && (cmd.op == DMA_FETCH);
+  assign fetch_new      = present_fetch && !fetch_wait_q;
+  assign record_present = cmd_valid && (cmd.op == DMA_RECORD);
+  assign record_accept  = accept && (cmd.op == DMA_RECORD);
+  assign cmd_record     = record_t'(cmd.record);
+
+  // Every RECORD goes to an idle DMA, so a done while it is out is its own.
+  assign commit         = record_out_q && record_issued && !record_seen_q;
+  assign record_end     = record_out_q && dma_done;
+  assign record_written = record_end && (record_seen_q || record_issued);
+
+  // GHOST JOB
+  assign open_now      = open_q || fetch_new;
+  assign ring_now      = open_q ? ring_q : job_ring;
+  assign committed_now = (committed_q && !fetch_new) || commit;
+
+  // GHOST RINGS
+  logic [NumRings-1:0] halted_q;
+  logic [NumRings-1:0][SizeW-1:0] size_q;
+  logic [NumRings-1:0] ready;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      mask[r]   = RingIdxW'((11'd1 << size_q[r]) - 11'd1);
+      posted[r] = (prod_q[r] - cons_q[r]) & mask[r];
+      ready[r]  = enable_q[r] && !halted_q[r] && (posted[r] != '0) && !stop_now[r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      size_q     <= {NumRings{SizeReset}};
+      prod_q     <= '0;
+      cons_q     <= '0;
+      enable_q   <= '0;
+      halted_q   <= '0;
+      ready_q    <= '0;
+      fetched_q  <= '0;
+      recorded_q <= '0;
+      hold_q     <= 1'b1;
+    end else begin
+      ready_q <= ready;
+      hold_q  <= hold;
+      for (int r = 0; r < NumRings; r++) begin
+        if (write_size[r]) begin
+          size_q[r] <= pwdata[SizeW-1:0];
+          prod_q[r] <= '0;
+          cons_q[r] <= '0;
+        end else begin
+          if (write_prod[r]) prod_q[r] <= pwdata[RingIdxW-1:0];
+          if (record_written && open_q && (ring_q == RingW'(r))) begin
+            cons_q[r] <= (cons_q[r] + 1'b1) & mask[r];
+          end
+        end
+
+        if (write_ctrl[r]) begin
+          enable_q[r] <= pwdata[CtrlEnable];
+          if (pwdata[CtrlEnable]) halted_q[r] <= 1'b0;
+        end
+        if (write_abort[r]) enable_q[r] <= 1'b0;
+        if (record_written && dma_err && open_q && (ring_q == RingW'(r))) begin
+          enable_q[r] <= 1'b0;
+          halted_q[r] <= 1'b1;
+        end
+
+        if (fetch_new && (job_ring == RingW'(r))) fetched_q[r] <= fetched_q[r] + 1'b1;
+        if (record_written && open_q && (ring_q == RingW'(r))) begin
+          recorded_q[r] <= recorded_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_wait_q    <= 1'b0;
+      open_q          <= 1'b0;
+      ring_q          <= '0;
+      index_q         <= '0;
+      aborted_q       <= 1'b0;
+      early_abort_q   <= 1'b0;
+      committed_q     <= 1'b0;
+      desc_read_q     <= 1'b0;
+      outstanding_q   <= '0;
+      accept_q        <= 1'b0;
+      record_out_q    <= 1'b0;
+      record_seen_q   <= 1'b0;
+      record_abort_q  <= 1'b0;
+      record_status_q <= '0;
+      record_issued_q <= 1'b0;
+      dma_abort_q     <= 1'b0;
+      job_run_q       <= 1'b0;
+      job_aborted_q   <= 1'b0;
+      key_run_q       <= 1'b0;
+    end else begin
+      fetch_wait_q    <= present_fetch && !cmd_ready && !dma_abort;
+      outstanding_q   <= outstanding_q + 3'(accept) - 3'(dma_done);
+      accept_q        <= accept;
+      record_issued_q <= record_issued;
+      dma_abort_q     <= dma_abort;
+
+      // ghost job
+      if (fetch_new) begin
+        open_q        <= 1'b1;
+        ring_q        <= job_ring;
+        index_q       <= cons_q[job_ring];
+        aborted_q     <= 1'b0;
+        early_abort_q <= 1'b0;
+        committed_q   <= 1'b0;
+        desc_read_q   <= 1'b0;
+      end else if (record_written) begin
+        open_q <= 1'b0;
+      end
+      if (open_now && write_abort[ring_now] && !committed_now) begin
+        aborted_q <= 1'b1;
+        if (!desc_read_q) early_abort_q <= 1'b1;
+      end
+      if (commit) committed_q <= 1'b1;
+      if (open_q && dma_done && !record_out_q) desc_read_q <= 1'b1;
+
+      // record in the DMA
+      if (record_accept) begin
+        record_out_q    <= 1'b1;
+        record_seen_q   <= 1'b0;
+        record_abort_q  <= dma_abort;
+        record_status_q <= cmd_record.status;
+      end else begin
+        if (record_end) record_out_q <= 1'b0;
+        if (commit) record_seen_q <= 1'b1;
+        if (record_out_q && dma_abort) record_abort_q <= 1'b1;
+      end
+
+      if (job_start) job_run_q <= 1'b1;
+      else if (job_done) job_run_q <= 1'b0;
+
+      if (job_done) job_aborted_q <= 1'b0;
+      else if (job_abort) job_aborted_q <= 1'b1;
+
+      if (key_start) key_run_q <= 1'b1;
+      else if (key_done) key_run_q <= 1'b0;
+    end
+  end
+
+endmodule
