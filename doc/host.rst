@@ -256,7 +256,9 @@ written at the job's index. An abort owes a ``SWEEP_WORK``. An aborted
 runs first. Sweeps already owed by the job are kept, so an aborted ``ZEROIZE``
 still sweeps its slot. An abort that arrives while the job is in its sweeps
 does not stop them. It only turns the record into ``ABORTED`` and adds a
-``SWEEP_WORK`` unless one is running. This happens even when the abort came before the descriptor was
+``SWEEP_WORK`` unless one is running. Its ``job.abort`` starts a unit
+clear, and the record waits for that clear's ``done`` even when the abort
+lands in the cycle in which the last sweep ends. This happens even when the abort came before the descriptor was
 read. A descriptor that has been picked always gets its record. The record
 carries the sequencer's product counts if it ran, and 0 otherwise.
 

@@ -574,6 +574,181 @@ Known issues and gaps in these tests:
   Q_STOPPED after a reset while the reset sweep waits, so that is not
   checked. ``STATUS.SWEEP`` is expected to read 1 then, by section Reset.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.sh``, which starts every task of every
+``dv/formal/*.sby`` file with SymbiYosys, each in its own folder under
+``build/formal``, up to ``nproc`` at a time, and prints one ``RESULT`` line
+per task (``formal_<file>_<task>``). A task passes only when sby reports
+``PASS``. ``UNKNOWN``, ``FAIL``, ``ERROR``, a missing engine or status, and
+the wall-clock limit (``FORMAL_TIMEOUT``, 900 s a task) all fail it.
+
+Ring order
+~~~~~~~~~~
+
+``ring.sby`` proves the ring rules on ``rpk_host`` with ``rpk_pwr`` in
+``rpk_ring_formal``. Everything around them is free: APB, ``qreqn``, the
+DMA's ``cmd_ready``, ``done``, ``err``, ``idle`` and ``record_issued``, the
+sequencer, the sweeps and the key port. Only their handshake rules are
+assumed, and each of those is asserted on the real units in simulation
+(see below). The proof starts in reset and later resets are free.
+
+The ghost state in ``rpk_ring_ghost`` follows the accepted APB writes and
+the command port. Per ring it keeps ``SIZE``, ``PROD``, ``ENABLE`` and
+``HALTED`` as the specification defines them, a consumer index advanced by
+each record written, the count of posted indices not yet recorded and
+two-bit counts of fetches and records. Per job it keeps the ring, the index
+fetched, whether an abort hit before the commit point and whether the
+record was committed. A job is fetched in the first cycle its FETCH is
+presented and committed in the first cycle of the record's ``AWVALID``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``a_fetch_ready``
+     - A FETCH follows a pick cycle in which the ring was enabled, not
+       halted, had a posted index, was not being disabled or aborted, and
+       ``hold`` was low (so no fetch in Q_STOPPED).
+   * - ``a_fetch_alone``
+     - No FETCH while a job is open, so no descriptor is fetched twice and
+       no job overlaps another.
+   * - ``a_fetch_index``
+     - The FETCH address is the ring's next index in order (``DESC_BASE +
+       64*CONS``, index bits).
+   * - ``a_record_open``, ``a_record_index``, ``a_record_addr``
+     - A RECORD is presented only for the open job, on its ring, with its
+       index in the record and in the address.
+   * - ``a_record_alone``, ``a_record_last``
+     - A RECORD goes to a DMA with nothing outstanding and nothing follows it
+       before its ``done``.
+   * - ``a_record_cleared``
+     - No RECORD is presented while ``job.abort`` is high, so the record
+       follows the unit clear an abort starts.
+   * - ``a_commit_once``
+     - One committed record per fetched job.
+   * - ``a_commit_status``
+     - The committed record says ``ABORTED`` exactly when an abort hit the
+       job before its commit point.
+   * - ``a_active``
+     - ``ACTIVE`` is high exactly from the fetch to the response of the
+       committed record, so a job ends only with its record.
+   * - ``a_abort_hit``
+     - ``dma.abort`` rises only for an abort of the open job's ring before
+       its commit point. An abort of a ring with no running job only
+       disables it.
+   * - ``a_cons``
+     - ``CONS`` equals the ghost consumer index.
+   * - ``a_counts``
+     - Fetches minus records is 1 on the ring of the open job and 0
+       elsewhere.
+   * - ``a_locked``
+     - A base or ``SIZE`` write is accepted only while the ring is disabled
+       and has no job.
+
+The environment rules are: a ``done`` only for an accepted command, the
+record's ``record_issued`` rising only while its RECORD is out and not in
+the cycle after ``dma.abort`` or after an accepted command, held until the
+cycle after the next accepted command, a RECORD dropped without
+``AWVALID`` only after an abort, the sequencer's ``done`` only after its
+start or with ``job.abort``, ``ABORTED`` from it only after an abort,
+``job.idle`` low while it runs or clears, and the key port's ``done`` only
+after its start.
+
+The decode is cut out with ``cutpoint``, so its outputs are free apart from
+these rules: ``valid`` two cycles after ``start``, ``job_t`` held from one
+start to the next, LOAD and STORE commands only, and no ``ABORTED`` status.
+Every decode outcome and every timing of the key port, sequencer and sweeps
+is therefore covered, the slot checks included.
+
+The proof runs at small sizes:
+
+* ``SIZE`` writes are limited to 2 and 3 (4 and 8 entries). Rings of 16
+  to 1,024 entries are left out. The index logic is the same masked
+  increment at every size.
+* Base writes have the low 16 address bits at 0, so the index bits of an
+  address carry nothing from the base. ``a_fetch_index`` and
+  ``a_record_addr`` therefore check the index bits only. The whole FETCH
+  and RECORD addresses are compared with the ring registers by
+  ``rpk_host_checker`` in every simulation.
+* The two address properties are proven only to a depth of 24 cycles (see
+  below).
+* It shows that nothing is lost, duplicated or reordered, and that a job
+  ends only with its record. That a record is eventually written needs a
+  DMA that answers, which a free environment need not do. The covers and
+  the simulations show it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 18 38
+
+   * - Task
+     - Checks
+     - Engine
+     - Result
+   * - ``prove``
+     - every property above except the two address ones
+     - ``abc pdr``
+     - complete, PASS in 112 s
+   * - ``addr``
+     - ``a_fetch_index`` and ``a_record_addr``, with the others assumed
+     - ``btor btormc``
+     - bounded, depth 24, PASS in 214 s
+   * - ``cover``
+     - a written record, an abort before the descriptor arrives that ends
+       in a committed ``ABORTED`` record, an abort of an idle ring with
+       work, a RECORD dropped by an abort, a halt on a failed record write,
+       and a doorbell that gives an empty ring work in Q_STOPPED and is
+       fetched after Q_RUN
+     - ``btor btormc``, depth 20
+     - every cover reached by step 14, PASS in 16 s
+   * - ``wrap``
+     - the fetch of index 0 after the fetch of index 3 on a 4-entry ring
+     - ``btor btormc``, depth 32
+     - reached at step 30, PASS in 60 s
+
+The run times are the wall-clock times of one ``make formal`` run, with
+the four tasks in parallel on a shared 8-core machine that other jobs kept
+busy (load average near 40). The whole run took 3.6 minutes.
+
+``addr`` is a bounded check, because ``abc pdr`` did not decide the two
+address properties within 10 minutes. A depth of 24 reaches four picks
+after reset (a job takes at least six cycles and the first pick comes five
+cycles after reset), so the FETCH and RECORD addresses of indices 0 to 3
+are checked after reset, after records, aborts and halts and after
+ring-register writes. We take that as enough for the address path,
+because an address is formed at the pick from a flop that is recomputed
+every cycle from the base and ``CONS`` of the cycle before, and those are
+covered without bound by ``a_cons`` and ``a_locked`` in ``prove``. The
+check does not reach indices 4 to 7 of an 8-entry ring or a pick after a
+wrap, which only the simulations cover.
+
+A cover that is not reached within its depth fails its task. The ``wrap``
+task steers the free inputs (no abort, FETCHes that fail, records that
+succeed, APB writes to ring 0 only), because the fifth job on a ring lies
+30 cycles from reset and a free search does not get there in time. Its
+witness is still a legal run.
+
+``rpk_ring_order_checker`` holds the same properties as concurrent SVA on
+the same ghost state, at every ring size and with any base, and asserts
+the environment and decode rules above on the real units. It is bound to
+``rpk_host`` in every top-level test (``dv/checkers/units.f``). The ten
+test-list runs of ``rings``, ``abort``, ``doorbell_race``, ``irq_race``,
+``stress``, ``qch`` and ``reset`` pass with it.
+
+Findings of the ring proof:
+
+* An abort that landed in the cycle in which the last sweep of a job ended
+  raised ``job.abort`` but let the record go out at once, so the record was
+  written while the unit clear that the abort started still ran, and
+  ``job.abort`` stayed high after the record. ``a_record_cleared`` failed
+  in a 21-cycle trace (a secret job, a load bus error, the work sweep, and
+  the abort in the sweep's last cycle). ``S_SWEEP_WAIT`` now waits out an
+  abort in that cycle.
+
 Cover points
 ------------
 

@@ -42,44 +42,44 @@ module rpk_ring_ghost
     // ghost rings
     output logic [NumRings-1:0][RingIdxW-1:0] mask,
     output logic [NumRings-1:0][RingIdxW-1:0] prod_q,
-    output logic [NumRings-1:0][RingIdxW-1:0] cons_q,  // advanced by each record written
-    output logic [NumRings-1:0][RingIdxW-1:0] posted,  // posted and not yet recorded
+    output logic [NumRings-1:0][RingIdxW-1:0] cons_q,      // advanced by each record written
+    output logic [NumRings-1:0][RingIdxW-1:0] posted,      // posted and not yet recorded
     output logic [NumRings-1:0]               enable_q,
-    output logic [NumRings-1:0]               ready_q,  // the spec's pick rule, last cycle
+    output logic [NumRings-1:0]               ready_q,     // the spec's pick rule, last cycle
     output logic [NumRings-1:0][         1:0] fetched_q,
     output logic [NumRings-1:0][         1:0] recorded_q,
     output logic                              hold_q,
 
     // ghost job
-    output logic                fetch_new,  // first cycle a FETCH is presented
-    output logic                open_q,  // fetched, record response not back
+    output logic                fetch_new,      // first cycle a FETCH is presented
+    output logic                open_q,         // fetched, record response not back
     output logic                open_now,
     output logic [   RingW-1:0] ring_q,
     output logic [   RingW-1:0] ring_now,
     output logic [RingIdxW-1:0] index_q,
-    output logic                aborted_q,  // an abort hit before the commit point
+    output logic                aborted_q,      // an abort hit before the commit point
     output logic                early_abort_q,  // and before the descriptor arrived
     output logic                committed_q,
     output logic                committed_now,
-    output logic                desc_read_q,  // the FETCH's done has been seen
+    output logic                desc_read_q,    // the FETCH's done has been seen
 
     // DMA responses
-    output logic [   2:0] outstanding_q,
+    output logic    [2:0] outstanding_q,
     output logic          accept,
     output logic          accept_q,
     output logic          record_present,
     output logic          record_accept,
-    output logic          record_out_q,  // RECORD accepted, its done not seen
-    output logic          record_seen_q,  // its AWVALID has been raised
-    output logic          record_abort_q,  // an abort reached it
-    output logic [   7:0] record_status_q,
+    output logic          record_out_q,     // RECORD accepted, its done not seen
+    output logic          record_seen_q,    // its AWVALID has been raised
+    output logic          record_abort_q,   // an abort reached it
+    output logic    [7:0] record_status_q,
     output logic          record_issued_q,
     output logic          dma_abort_q,
-    output logic          commit,  // first cycle of the record's AWVALID
-    output logic          record_end,  // the RECORD's done
-    output logic          record_written,  // and its AWVALID had been raised
+    output logic          commit,           // first cycle of the record's AWVALID
+    output logic          record_end,       // the RECORD's done
+    output logic          record_written,   // and its AWVALID had been raised
     output logic          job_run_q,
-    output logic          job_aborted_q,  // since its start
+    output logic          job_aborted_q,    // since its start
     output logic          key_run_q,
     output record_t       cmd_record
 );
@@ -91,7 +91,7 @@ module rpk_ring_ghost
   logic [NumRings-1:0] write_prod;
   logic [NumRings-1:0] stop_now;
 
-  assign write_ok = rst_n && psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage);
+  assign write_ok   = rst_n && psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage);
   assign write_ring = paddr[7:6];
 
   always_comb begin
@@ -124,9 +124,9 @@ module rpk_ring_ghost
   assign record_written = record_end && (record_seen_q || record_issued);
 
   // GHOST JOB
-  assign open_now      = open_q || fetch_new;
-  assign ring_now      = open_q ? ring_q : job_ring;
-  assign committed_now = (committed_q && !fetch_new) || commit;
+  assign open_now       = open_q || fetch_new;
+  assign ring_now       = open_q ? ring_q : job_ring;
+  assign committed_now  = (committed_q && !fetch_new) || commit;
 
   // GHOST RINGS
   logic [NumRings-1:0] halted_q;

@@ -49,47 +49,47 @@ module rpk_ring_order_checker
     input logic [NumRings-1:0][ CplBaseW-1:0] cpl_base
 );
 
-  logic [NumRings-1:0]               write_size;
-  logic [NumRings-1:0]               write_locked;
-  logic [NumRings-1:0]               write_abort;
-  logic [NumRings-1:0][RingIdxW-1:0] mask;
-  logic [NumRings-1:0][RingIdxW-1:0] prod_q;
-  logic [NumRings-1:0][RingIdxW-1:0] cons_q;
-  logic [NumRings-1:0][RingIdxW-1:0] posted;
-  logic [NumRings-1:0]               enable_q;
-  logic [NumRings-1:0]               ready_q;
-  logic [NumRings-1:0][         1:0] fetched_q;
-  logic [NumRings-1:0][         1:0] recorded_q;
-  logic                              hold_q;
-  logic                              fetch_new;
-  logic                              open_q;
-  logic                              open_now;
-  logic [   RingW-1:0]               ring_q;
-  logic [   RingW-1:0]               ring_now;
-  logic [RingIdxW-1:0]               index_q;
-  logic                              aborted_q;
-  logic                              early_abort_q;
-  logic                              committed_q;
-  logic                              committed_now;
-  logic                              desc_read_q;
-  logic [         2:0]               outstanding_q;
-  logic                              accept;
-  logic                              accept_q;
-  logic                              record_present;
-  logic                              record_accept;
-  logic                              record_out_q;
-  logic                              record_seen_q;
-  logic                              record_abort_q;
-  logic [         7:0]               record_status_q;
-  logic                              record_issued_q;
-  logic                              dma_abort_q;
-  logic                              commit;
-  logic                              record_end;
-  logic                              record_written;
-  logic                              job_run_q;
-  logic                              job_aborted_q;
-  logic                              key_run_q;
-  record_t                           cmd_record;
+  logic    [NumRings-1:0]               write_size;
+  logic    [NumRings-1:0]               write_locked;
+  logic    [NumRings-1:0]               write_abort;
+  logic    [NumRings-1:0][RingIdxW-1:0] mask;
+  logic    [NumRings-1:0][RingIdxW-1:0] prod_q;
+  logic    [NumRings-1:0][RingIdxW-1:0] cons_q;
+  logic    [NumRings-1:0][RingIdxW-1:0] posted;
+  logic    [NumRings-1:0]               enable_q;
+  logic    [NumRings-1:0]               ready_q;
+  logic    [NumRings-1:0][         1:0] fetched_q;
+  logic    [NumRings-1:0][         1:0] recorded_q;
+  logic                                 hold_q;
+  logic                                 fetch_new;
+  logic                                 open_q;
+  logic                                 open_now;
+  logic    [   RingW-1:0]               ring_q;
+  logic    [   RingW-1:0]               ring_now;
+  logic    [RingIdxW-1:0]               index_q;
+  logic                                 aborted_q;
+  logic                                 early_abort_q;
+  logic                                 committed_q;
+  logic                                 committed_now;
+  logic                                 desc_read_q;
+  logic    [         2:0]               outstanding_q;
+  logic                                 accept;
+  logic                                 accept_q;
+  logic                                 record_present;
+  logic                                 record_accept;
+  logic                                 record_out_q;
+  logic                                 record_seen_q;
+  logic                                 record_abort_q;
+  logic    [         7:0]               record_status_q;
+  logic                                 record_issued_q;
+  logic                                 dma_abort_q;
+  logic                                 commit;
+  logic                                 record_end;
+  logic                                 record_written;
+  logic                                 job_run_q;
+  logic                                 job_aborted_q;
+  logic                                 key_run_q;
+  record_t                              cmd_record;
 
   rpk_ring_ghost u_ghost (
       .clk            (clk),
@@ -262,7 +262,8 @@ module rpk_ring_order_checker
   a_active :
   assert property (job_active == open_now);
   a_abort_hit :
-  assert property (dma_abort && !dma_abort_q |-> open_now && write_abort[ring_now] && !committed_now);
+  assert property (dma_abort && !dma_abort_q |->
+      open_now && write_abort[ring_now] && !committed_now);
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     logic own;

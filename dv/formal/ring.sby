@@ -6,7 +6,8 @@ wrap
 
 [options]
 prove: mode prove
-addr: mode prove
+addr: mode bmc
+addr: depth 24
 cover: mode cover
 cover: depth 20
 wrap: mode cover
@@ -14,7 +15,7 @@ wrap: depth 32
 
 [engines]
 prove: abc pdr
-addr: abc pdr
+addr: btor btormc
 cover: btor btormc
 wrap: btor btormc
 

@@ -27,11 +27,11 @@ module rpk_ring_formal
     input logic         record_issued,
 
     // sequencer responses
-    input logic              job_idle,
-    input logic              job_done,
-    input status_e           job_status,
-    input logic [CountW-1:0] job_products0,
-    input logic [CountW-1:0] job_products1,
+    input logic                 job_idle,
+    input logic                 job_done,
+    input status_e              job_status,
+    input logic    [CountW-1:0] job_products0,
+    input logic    [CountW-1:0] job_products1,
 
     // sweeps
     input logic sweep_busy,
@@ -46,20 +46,20 @@ module rpk_ring_formal
     input logic qreqn
 );
 
-  logic             pready;
-  logic [ApbDw-1:0] prdata;
-  logic             pslverr;
-  logic             irq;
-  logic             qacceptn;
-  logic             qdeny;
-  logic             qactive;
+  logic                pready;
+  logic [   ApbDw-1:0] prdata;
+  logic                pslverr;
+  logic                irq;
+  logic                qacceptn;
+  logic                qdeny;
+  logic                qactive;
   logic [NumGates-1:0] gclk;
 
-  rpk_dma_if   dma ();
-  rpk_job_if   job ();
+  rpk_dma_if dma ();
+  rpk_job_if job ();
   rpk_sweep_if sweep ();
-  rpk_key_if   key ();
-  rpk_pwr_if   pwr ();
+  rpk_key_if key ();
+  rpk_pwr_if pwr ();
 
   assign dma.cmd_ready     = cmd_ready;
   assign dma.desc_valid    = desc_valid;
@@ -151,13 +151,13 @@ module rpk_ring_formal
   logic [RingW-1:0] stopped_ring_q;
   logic [RingW-1:0] doorbell_ring;
 
-  assign stopped       = u_pwr.state_q == 3'b000;
+  assign stopped = u_pwr.state_q == 3'b000;
   assign doorbell_ring = paddr[7:6];
   assign doorbell      = psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage) &&
       (paddr[5:0] == 6'h18) && (u_host.u_regs.prod_q[doorbell_ring] ==
       u_host.u_regs.cons_q[doorbell_ring]) && (pwdata[RingIdxW-1:0] !=
       u_host.u_regs.cons_q[doorbell_ring]);
-  assign fetch_first   = dma.cmd_valid && (dma.cmd.op == DMA_FETCH) && !fetch_waiting_q;
+  assign fetch_first = dma.cmd_valid && (dma.cmd.op == DMA_FETCH) && !fetch_waiting_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

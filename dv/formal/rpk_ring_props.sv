@@ -291,8 +291,10 @@ module rpk_ring_props
   always_comb begin
     abort_idle = 1'b0;
     for (int r = 0; r < NumRings; r++) begin
-      if (write_abort[r] && enable_q[r] && (posted[r] != '0) && !(open_now && (ring_now == RingW'(r))))
+      if (write_abort[r] && enable_q[r] && (posted[r] != '0) &&
+          !(open_now && (ring_now == RingW'(r)))) begin
         abort_idle = 1'b1;
+      end
     end
   end
 
@@ -302,7 +304,9 @@ module rpk_ring_props
     end else begin
       for (int r = 0; r < NumRings; r++) begin
         if (write_size[r]) lapped_q[r] <= 1'b0;
-        else if (fetch_new && (job_ring == RingW'(r)) && (cons_q[r] == mask[r])) lapped_q[r] <= 1'b1;
+        else if (fetch_new && (job_ring == RingW'(r)) && (cons_q[r] == mask[r])) begin
+          lapped_q[r] <= 1'b1;
+        end
       end
     end
   end

@@ -102,6 +102,7 @@ cryptography package).
 | `make cycles` | Product times, job cycles and product counts next to the targets. |
 | `make elab` | Yosys elaboration, looking for latches, loops, undriven and multiply driven nets. |
 | `make mutants` | The drawn RTL mutants (deliberate test bugs) against their tests. |
+| `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz. Needs `FLOW_HOME`. |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, Python 3 with
@@ -161,8 +162,10 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. None of them is a listed failing test: every test in
 `dv/tests/test_list.txt` passes.
 
-- Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
-  ordering and of the key firewall do not exist.
+- Coverage is not run yet, and the SymbiYosys proof of the key firewall
+  does not exist. The ring-order proof of `make formal` covers rings of 4
+  and 8 entries with bases aligned to 64 KiB, and it proves that nothing is
+  lost, duplicated or reordered, not that a record is eventually written.
 - Timing is from synthesis only, before placement, at the slow corner,
   setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
   gate-level check have not been run. Some register arrays inside the units
