@@ -692,11 +692,11 @@ The proof runs at small sizes:
    * - ``prove``
      - every property above except the two address ones
      - ``abc pdr``
-     - complete, PASS in 112 s
+     - complete, PASS in 167 s
    * - ``addr``
      - ``a_fetch_index`` and ``a_record_addr``, with the others assumed
      - ``btor btormc``
-     - bounded, depth 24, PASS in 214 s
+     - bounded, depth 24, PASS in 240 s
    * - ``cover``
      - a written record, an abort before the descriptor arrives that ends
        in a committed ``ABORTED`` record, an abort of an idle ring with
@@ -704,15 +704,15 @@ The proof runs at small sizes:
        and a doorbell that gives an empty ring work in Q_STOPPED and is
        fetched after Q_RUN
      - ``btor btormc``, depth 20
-     - every cover reached by step 14, PASS in 16 s
+     - every cover reached by step 14, PASS in 17 s
    * - ``wrap``
      - the fetch of index 0 after the fetch of index 3 on a 4-entry ring
      - ``btor btormc``, depth 32
-     - reached at step 30, PASS in 60 s
+     - reached at step 30, PASS in 73 s
 
 The run times are the wall-clock times of one ``make formal`` run, with
 the four tasks in parallel on a shared 8-core machine that other jobs kept
-busy (load average near 40). The whole run took 3.6 minutes.
+busy (load average near 40). The whole run took 4 minutes.
 
 ``addr`` is a bounded check, because ``abc pdr`` did not decide the two
 address properties within 10 minutes. A depth of 24 reaches four picks
