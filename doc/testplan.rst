@@ -786,3 +786,212 @@ Known issues and gaps of the key tests:
 * The bad keys with a wrong dp are not used here. They pass the load
   checks, and their ``RSA_CRT_PRIV`` results need a prediction from the
   CRT fields rather than from d.
+
+Key firewall proofs
+-------------------
+
+The key firewall has three walls: the scratchpad gives the DMA no path into
+the vault, the host starts no slot job, ``KEY_LOAD`` or vault sweep for a
+non-secure ring, and the sequencer moves vault words only into the
+arithmetic units' own buffers. We prove each wall with SymbiYosys. Every
+proof is a ``fw_*.sby`` file in ``dv/formal`` next to its property wrapper,
+and its ``[files]`` paths are relative to that folder, so ``sby -f`` must
+run there. Properties are immediate assertions read through ``read_slang``.
+Every proof starts in reset and leaves ``rst_n`` free afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 14 12 14
+
+   * - Proof
+     - Property
+     - Engine
+     - Kind
+     - Wall time
+   * - ``fw_spad_miter``
+     - Two scratchpads that differ only in ``km_data`` give equal DMA
+       grants, read valids and read data, equal sweep outputs, equal
+       sequencer grants and returns outside the vault, and equal inputs on
+       every cycle of banks 0 and 1.
+     - smtbmc yices
+     - complete, k = 4
+     - 25 s
+   * - ``fw_spad_declass``
+     - With key words that agree in bit 0 and in bit length, every output of
+       the two scratchpads is equal except the data of sequencer reads from
+       the vault.
+     - smtbmc yices
+     - complete, k = 4
+     - 34 s
+   * - ``fw_spad_reach``
+     - A granted key write lands in bank 2 or 3 at its own row, the key port
+       never takes bank 0 or 1, the DMA never enables bank 2 or 3, and a DMA
+       grant is an access of its own bank and row. Banks 0 and 1 are
+       written only with sweep zeros, sequencer words and DMA words, banks 2
+       and 3 only with sweep zeros and key words.
+     - smtbmc yices
+     - complete, k = 2
+     - 7 s
+   * - ``fw_decode``
+     - A ``KEY_LOAD``, ``ZEROIZE``, ``RSA_CRT_PRIV`` or ``MODEXP_SEC`` with
+       ``SLOT_EXP`` from a non-secure ring never decodes as ``OK``, and the
+       job presented with the verdict is the checked descriptor.
+     - smtbmc yices
+     - complete, k = 5
+     - 6 s
+   * - ``fw_host``
+     - With a free APB, DMA, sequencer and scratchpad side, ``rpk_host``
+       never pulses ``job.start`` for a slot job, ``key.start``, or a
+       ``SWEEP_SLOT`` or ``SWEEP_ALL`` request while its job comes from a
+       non-secure ring.
+     - abc pdr
+     - complete
+     - 25 s
+   * - ``fw_rom``
+     - At every opcode and instruction address, a move from the vault has an
+       operand-file or add/inv destination, only moves, digit loops and
+       ladders read the vault, and no instruction writes it.
+     - smtbmc yices
+     - exhaustive, combinational
+     - 135 s
+   * - ``fw_mover``
+     - During a transfer from the vault the mover requests no scratchpad
+       write, and no word that entered its FIFO from a vault read is ever
+       written to the scratchpad.
+     - smtbmc yices
+     - complete, k = 8
+     - 5 s
+
+The wall times are of one ``sby -f`` run each in ``dv/formal``,
+elaboration included, on a shared 8-core machine with a load average near
+30. Most of the time of ``fw_rom`` is the elaboration of the routine table
+by ``read_slang``, and its solver takes a few seconds.
+
+Each property is also written as concurrent SVA in
+``dv/checkers/rpk_firewall_checker.sv``, with one checker module per bound
+unit. The checkers run in every top-level test and in the scratchpad and
+host unit testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``rpk_firewall_spad_checker``
+     - ``rpk_spad``
+     - ``key_never_work``, ``key_write_lands``, ``dma_never_vault``,
+       ``dma_lands``, ``dma_return_work``, ``work_write_source``,
+       ``vault_write_source``
+   * - ``rpk_firewall_decode_checker``
+     - ``rpk_host_decode``
+     - ``privilege_denied``
+   * - ``rpk_firewall_sched_checker``
+     - ``rpk_host_sched``
+     - ``slot_job_secure``, ``key_load_secure``, ``vault_sweep_secure``
+   * - ``rpk_firewall_expseq_checker``
+     - ``rpk_expseq``
+     - ``vault_move_to_unit``, ``vault_never_destination``,
+       ``mover_start_idle``
+   * - ``rpk_firewall_mover_checker``
+     - ``rpk_expseq_mover``
+     - ``no_spad_write_in_vault_transfer``, ``no_vault_word_to_spad``
+
+The two-copy proofs cannot be a single-instance assertion. Their SVA
+counterparts are ``work_write_source``, which leaves no path from the key
+port into a working bank, and ``dma_return_work``, which ties every DMA read
+return to the working bank that was read.
+
+Scratchpad two-copy proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rpk_fw_spad_miter`` instantiates ``rpk_spad`` twice on shared inputs and
+gives each copy its own ``km_data``. The bank models are cut to two rows
+each with ``defparam`` on the ``Depth`` parameter of ``rpk_ram_sp``, so the
+bank address folds onto its bit 0. Note that this leaves nothing out for
+the working half. The proof shows that banks 0 and 1 receive equal
+``ce``, ``we``, full 10-bit addresses and write data in both copies on
+every cycle, and a RAM of any depth fed equal inputs holds equal words.
+The induction is helped by three proven invariants: equal sweep state in
+both copies, ``boot_done`` or a running reset sweep, and equal working rows
+once the reset sweep has passed them.
+
+The host rules of the scratchpad note are assumed: ``sweep.req`` only while
+``sweep.busy`` is low and ``key.start`` only while ``key.busy`` is low. The
+sequencer and DMA ports are free, including sequencer writes into the
+vault.
+
+``fw_spad_miter`` leaves out the key-port outputs (``km_req``,
+``km_ready``, ``key.busy``, ``key.done``, ``key.ok``, ``key.ebits``) and
+the sequencer's grants and returns on vault addresses. These depend on the
+key words by design, because a load stops on an even word 0 or a zero top
+word, reports the bit length of e, and its vault writes outrank the
+sequencer. ``fw_spad_declass`` closes this. It assumes that the two key
+streams agree in bit 0 and in the bit length of every word, which is
+exactly what the load checks and the header read, and then proves every
+output equal except the data of sequencer reads from the vault. A run of
+the same wrapper without that assumption, on a copy whose reset sweep was
+shortened, fails in six cycles, so the assumption is needed and not vacuous.
+
+The APB side has no port into the scratchpad. ``rpk_top`` connects
+``dma_port`` to the DMA, ``seq_port`` to the sequencer and ``sweep`` and
+``key`` to the host, which was read, not proved. The ASAP7 macro branch of
+``rpk_ram_sp`` (``RPK_ASAP7``) is not read by any proof.
+
+Host and sequencer proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fw_decode`` compares the decode verdict with its own classification of
+the descriptor, written from the opcode and flag encodings. Its second
+assertion, that the job shown with the verdict is the checked descriptor,
+holds only when starts are at least two cycles apart, which is how the
+scheduler issues them, and the assertion is waived on a cycle after a
+second start. ``fw_host`` proves the same rule at the ports of
+``rpk_host``, where ``nonsecure_q`` is the ring's ``SECURE`` bit latched at
+the pick. The same flop drives the decode's ``nonsecure`` input and
+``AxPROT[1]`` of the job's DMA commands.
+
+``fw_rom`` reads ``rpk_expseq_rom`` at a free opcode and a free 9-bit
+address, so all 512 instructions are covered. ``fw_mover`` tracks the
+origin of every FIFO word of ``rpk_expseq_mover``. It assumes that a
+transfer starts only while the mover is idle, which ``rpk_expseq`` meets by
+starting it from ``!mover_busy`` and which ``mover_start_idle`` checks in
+simulation. The link between the two, that ``rpk_expseq`` hands the
+instruction's endpoint kinds to the mover unchanged, was read and is
+checked by ``vault_move_to_unit`` in simulation, not proved. The exponent
+readers of the digit loop and the ladder read vault words into their own
+registers and have no write request on the scratchpad port.
+
+Each proof was run once against a deliberate test bug in a copy of the
+RTL, never in the product:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Deliberate test bug
+     - Outcome
+   * - ``fw_spad_miter``
+     - bit 8 of the staging register XORed into the DMA read data
+     - induction fails
+   * - ``fw_spad_reach``
+     - DMA write data XORed into the key write data of the vault banks
+     - induction fails
+   * - ``fw_decode``
+     - privilege check on ``RSA_CRT_PRIV`` only, not on ``SLOT_EXP``
+     - counterexample, step 4
+   * - ``fw_host``
+     - privilege check on every ``MODEXP_SEC`` instead of slot jobs
+     - counterexample, step 25
+   * - ``fw_rom``
+     - ``qinv`` moved from the vault into the working half
+     - counterexample
+   * - ``fw_mover``
+     - scratchpad writes allowed in a vault transfer
+     - counterexample, step 5
+
+The scratchpad bugs give no counterexample from reset, because the reset
+sweep takes 1,024 cycles, beyond the base-case depth. A failed induction
+step still fails the proof.

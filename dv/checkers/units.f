@@ -9,3 +9,4 @@ dv/checkers/rpk_addinv_checker.sv
 dv/checkers/rpk_expseq_checker.sv
 dv/checkers/rpk_expseq_mover_checker.sv
 dv/checkers/rpk_pwr_checker.sv
+dv/checkers/rpk_firewall_checker.sv

@@ -247,7 +247,6 @@ module rpk_fw_spad_miter
     end
   end
 
-
   // With declassified key words the load control runs alike in both copies.
   if (Declassify) begin : g_declassified_invariants
     logic key_equal;

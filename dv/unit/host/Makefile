@@ -4,6 +4,7 @@ SEEDS ?= 1 2 3 4
 
 SOURCES := \
 	$(ROOT)/rtl/pkg/rpk_pkg.sv \
+	$(ROOT)/rtl/expseq/rpk_expseq_pkg.sv \
 	$(ROOT)/rtl/if/rpk_dma_if.sv \
 	$(ROOT)/rtl/if/rpk_job_if.sv \
 	$(ROOT)/rtl/if/rpk_sweep_if.sv \
@@ -15,6 +16,7 @@ SOURCES := \
 	$(ROOT)/rtl/host/rpk_host_sched.sv \
 	$(ROOT)/rtl/host/rpk_host.sv \
 	$(ROOT)/dv/checkers/rpk_host_checker.sv \
+	$(ROOT)/dv/checkers/rpk_firewall_checker.sv \
 	$(ROOT)/dv/unit/host/rpk_host_tb.sv
 
 WAIVERS := $(ROOT)/dv/unit/host/rpk_host_tb.vlt

@@ -4,12 +4,14 @@ JOBS  ?= 2
 SEEDS ?= 1 2 3 4
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
+       $(ROOT)/rtl/expseq/rpk_expseq_pkg.sv \
        $(ROOT)/rtl/if/rpk_spad_if.sv \
        $(ROOT)/rtl/if/rpk_sweep_if.sv \
        $(ROOT)/rtl/if/rpk_key_if.sv \
        $(ROOT)/rtl/wrap/rpk_ram_sp.sv \
        $(ROOT)/rtl/spad/rpk_spad.sv
 DV  := $(ROOT)/dv/checkers/rpk_spad_checker.sv \
+       $(ROOT)/dv/checkers/rpk_firewall_checker.sv \
        $(ROOT)/dv/unit/spad/rpk_spad_tb.sv
 
 TB_BIN := $(BUILD)/obj/Vrpk_spad_tb

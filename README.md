@@ -161,8 +161,10 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. None of them is a listed failing test: every test in
 `dv/tests/test_list.txt` passes.
 
-- Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
-  ordering and of the key firewall do not exist.
+- Coverage is not run yet, and the SymbiYosys proofs of ring ordering do
+  not exist. The key firewall proofs are in `dv/formal` (`fw_*.sby`), with
+  what they leave out in *Ruacana-PKE test plan*, section Key firewall
+  proofs.
 - Timing is from synthesis only, before placement, at the slow corner,
   setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
   gate-level check have not been run. Some register arrays inside the units
