@@ -797,7 +797,8 @@ arithmetic units' own buffers. We prove each wall with SymbiYosys. Every
 proof is a ``fw_*.sby`` file in ``dv/formal`` next to its property wrapper,
 and its ``[files]`` paths are relative to that folder, so ``sby -f`` must
 run there. Properties are immediate assertions read through ``read_slang``.
-Every proof starts in reset and leaves ``rst_n`` free afterwards.
+Every proof of a clocked unit starts in reset and leaves ``rst_n`` free
+afterwards.
 
 .. list-table::
    :header-rows: 1
