@@ -166,10 +166,9 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. A failing test that is listed as a known issue carries
 `known=<reason>` in `dv/tests/test_list.txt`.
 
-- Coverage is not run yet, and the SymbiYosys proof of the key firewall
-  does not exist. The ring-order proof of `make formal` covers rings of 4
-  and 8 entries with bases aligned to 64 KiB, and it proves that nothing is
-  lost, duplicated or reordered, not that a record is eventually written.
+- The ring-order proof of `make formal` covers rings of 4 and 8 entries
+  with bases aligned to 64 KiB, and it proves that nothing is lost,
+  duplicated or reordered, not that a record is eventually written.
 - Timing is from synthesis only, before placement, at the slow corner,
   setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
   gate-level check have not been run. Some register arrays inside the units
