@@ -16,8 +16,11 @@ VLT := rtl/rpk.vlt
 RTL_SRC := $(shell cat $(RTL_F))
 DV_SRC := $(shell grep -hv '^[-+]' $(DV_F) $(CHK_F)) $(wildcard dv/tests/*.svh)
 
+# COVERAGE=1 adds line, branch and cover-point counters to the testbench build.
+COVERAGE ?=
+COVERAGE_FLAGS := --coverage-line --coverage-user
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2
+	--x-assign unique --x-initial unique -O2 $(if $(COVERAGE),$(COVERAGE_FLAGS))
 TB_BIN := $(BUILD)/tb/Vrpk_tb
 TB_DPI := dv/model/rpk_bn_dpi.c
 

@@ -519,3 +519,98 @@ While a key test runs, a watcher samples the key port 0.2 ns after every edge
 and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
 ``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
 load may take.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the seven unit benches
+with ``--coverage-line --coverage-user`` and otherwise the flags of their
+plain builds (``COVERAGE=1`` in each makefile). It runs the unit benches
+beside the test list, and every run writes its own data file
+(``+verilator+coverage+file+<run>.dat``, next to the run's log).
+``verilator_coverage`` merges them into ``merged.dat`` and ``merged.info``
+(lcov) in ``build/coverage``, and the figures are read from ``merged.dat``.
+
+We count only the files under ``rtl/``. Testbenches, models and checkers do
+not count.
+
+* A line is a source line that holds a Verilator line or branch point or lies
+  in the statement range of one. It is covered when any of these points was
+  counted, in any instance and any bench. These are the ``DA`` records of
+  ``merged.info``.
+* A branch is an arm of an ``if`` (an implicit ``else`` included), an arm of
+  ``?:`` or a ``case`` item, taken once per source position over every
+  instance and bench.
+
+The target fails below 90 % of the lines or 90 % of the branches of
+``rtl/`` as a whole. The figures of each unit (each folder of ``rtl/``) are
+printed for information, and every uncovered line and branch is written by
+file to ``build/coverage/gaps.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Line
+     - Meaning
+   * - ``RESULT PASS|FAIL coverage_lines <n>%``
+     - Line figure of ``rtl/`` against 90 %.
+   * - ``RESULT PASS|FAIL coverage_branches <n>%``
+     - Branch figure of ``rtl/`` against 90 %.
+   * - ``RESULT PASS|FAIL cp_<name> count=<n> ...``
+     - One per listed cover point.
+   * - ``RESULT PASS|FAIL <test>``, ``RESULT PASS|FAIL unit_<unit>``
+     - The runs, as ``make test`` prints them.
+
+Both figures also fail when a test or a unit bench run left no data file,
+when a line of the merged data, of the exclusion list or of the cover point
+list cannot be parsed, or when ``rtl/`` holds a point of another type.
+Verilator writes no data file for a run that ends in ``$fatal``, so a
+failing test has none. For a listed known issue this is printed as a
+``NOTE`` and does not fail the target.
+
+Exclusions
+~~~~~~~~~~
+
+Every excluded line is listed in ``dv/coverage_exclusions.txt`` as
+``<file>:<line>`` followed by its reason. An exclusion removes the line and
+every branch arm that starts on it. A line may be listed only when no
+stimulus can reach it (the ``default`` arm of a full ``unique case``, for
+example) or when it has no function in simulation. A reachable line that
+the tests miss is a test gap and stays counted. No file or unit is excluded
+as a whole. A listed line that carries no point, or that a test reaches,
+fails the target, so a stale entry is found when the RTL moves.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/cover_points.txt`` names the cover points of the test plan, one per
+line as ``cp_<name>`` followed by a short description. Each is a
+``cover property`` labelled ``cp_<name>`` in a bound checker or in the
+testbench, or a covergroup coverpoint of that name. A missing list, a
+listed name that is not in the merged data and a count of 0 each fail the
+target.
+
+Verilator 5.052 writes a labelled ``cover property`` as a point of type
+``user`` whose ``o`` field is the label and whose ``h`` field is the
+instance path ending in the label
+(``rpk_tb.dut.u_spad.u_spad_checker.cp_name``). An unlabelled one gets
+``o=cover`` and cannot be named. A coverpoint bin is
+a point of type ``covergroup`` whose ``h`` is
+``<covergroup>.<coverpoint>.<bin>``, without an instance path. A cover
+property passes when its count summed over its instances is nonzero, and a
+coverpoint only when every one of its bins was hit.
+
+Run time
+~~~~~~~~
+
+``dv/run_tests.sh`` starts the longest tests first, by the CPU seconds in
+``dv/tests/test_times.txt``, so the tail of the parallel queue is short.
+Lines that are not in that file start before all others. ``make coverage``
+writes the same table for its own run to ``build/coverage/test_times.txt``,
+from the CPU time Verilator prints at the end of each test, and the
+committed file is a copy of it.
+
+CI runs the unit benches and the test list once, on the coverage build, and
+takes their ``RESULT`` lines as those of ``make test``. ``make test`` and
+``make coverage`` still run their own list when called alone.

@@ -2,7 +2,9 @@
 # Runs every line of a test list on the top-level testbench, in parallel.
 # A line is "T=<name> BITS=<n> SEED=<n>", optionally followed by
 # "known=<reason>" for a listed known issue, whose failure does not fail
-# the run.
+# the run. Lines run longest first by the CPU seconds in
+# dv/tests/test_times.txt, and lines not found there run before all others. With COVERAGE set, each
+# test writes its own coverage file next to its log.
 set -u
 bin=$1
 list=$2
@@ -12,13 +14,15 @@ mkdir -p "$out"
 
 run_one() {
   local bin=$1 out=$2 line=$3
-  local t bits seed known name rc verdict
+  local t bits seed known name rc verdict coverage=()
   t=$(sed -n 's/.*T=\([^ ]*\).*/\1/p' <<< "$line")
   bits=$(sed -n 's/.*BITS=\([^ ]*\).*/\1/p' <<< "$line")
   seed=$(sed -n 's/.*SEED=\([^ ]*\).*/\1/p' <<< "$line")
   known=$(sed -n 's/.*known=\(.*\)$/\1/p' <<< "$line")
   name="${t}_b${bits:-0}_s${seed:-1}"
-  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +T="$t" +BITS="${bits:-0}" +SEED="${seed:-1}" > "$out/$name.log" 2>&1
+  [ -n "${COVERAGE:-}" ] && coverage=(+verilator+coverage+file+"$out/$name.dat")
+  timeout "${TEST_TIMEOUT:-1800}" "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +T="$t" +BITS="${bits:-0}" +SEED="${seed:-1}" \
+    "${coverage[@]}" > "$out/$name.log" 2>&1
   rc=$?
   if [ $rc = 0 ] && grep -q "^TEST $t SEED=${seed:-1} PASS" "$out/$name.log"; then
     verdict=PASS
@@ -35,7 +39,18 @@ run_one() {
 }
 export -f run_one
 
-grep -v -E '^\s*(#|$)' "$list" \
+awk -v times="$(dirname "$0")/tests/test_times.txt" '
+  BEGIN { while ((getline entry < times) > 0) { split(entry, f, " "); seconds[f[1]] = f[2] } }
+  /^[[:space:]]*(#|$)/ { next }
+  { t = ""; bits = 0; seed = 1
+    for (i = 1; i <= NF; i++) {
+      if ($i ~ /^T=/) t = substr($i, 3)
+      if ($i ~ /^BITS=/) bits = substr($i, 6)
+      if ($i ~ /^SEED=/) seed = substr($i, 6)
+    }
+    name = t "_b" bits "_s" seed
+    print ((name in seconds) ? seconds[name] : 1e9) "\t" $0 }' "$list" \
+  | sort -s -t $'\t' -k1,1gr | cut -f2- \
   | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ "$bin" "$out" {} \
   | tee "$out/results.txt"
 

@@ -7,8 +7,10 @@ units="mont addinv dma spad host expseq pwr"
 
 for unit in $units; do
   # Each bench builds into its own default folder, so a BUILD given to the
-  # top-level make must not reach it.
-  ( env -u MAKEFLAGS -u MFLAGS -u BUILD make --no-print-directory -C "dv/unit/$unit" test \
+  # top-level make must not reach it. A coverage build goes under the output.
+  coverage=()
+  [ -n "${COVERAGE:-}" ] && coverage=(COVERAGE=1 BUILD="$(cd "$out" && pwd)/units/$unit")
+  ( env -u MAKEFLAGS -u MFLAGS -u BUILD make --no-print-directory -C "dv/unit/$unit" test "${coverage[@]}" \
       > "$out/units/$unit.log" 2>&1
     echo $? > "$out/units/$unit.rc" ) &
 done

@@ -1,6 +1,8 @@
 ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/addinv
 JOBS  ?= 2
+COVERAGE ?=
+COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/if/rpk_addinv_if.sv \
@@ -20,12 +22,13 @@ build: $(BUILD)/obj/Vrpk_addinv_tb
 $(BUILD)/obj/Vrpk_addinv_tb: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
-	  -x-assign unique -x-initial unique \
+	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_addinv_tb -Mdir $(BUILD)/obj $(RTL) $(DV)
 
 test: $(BUILD)/obj/Vrpk_addinv_tb
 	$(BUILD)/obj/Vrpk_addinv_tb +verilator+rand+reset+2 +verilator+seed+7 \
-	  +cases=$(ROOT)/dv/tests/cases
+	  +cases=$(ROOT)/dv/tests/cases \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/addinv.dat)
 
 lint:
 	verilator --lint-only -Wall --top-module rpk_addinv_tb $(ROOT)/dv/unit/addinv/lint.vlt $(RTL) $(DV)

@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= build/unit_dma
 
 .PHONY: test
 
 test:
-	cd $(ROOT) && bash dv/unit/dma/run.sh build/unit_dma
+	cd $(ROOT) && bash dv/unit/dma/run.sh $(BUILD)

@@ -3,9 +3,11 @@ set -u
 out=${1:-build}/unit/dma
 seeds=${DMA_SEEDS:-"1 2 3"}
 mkdir -p "$out"
+coverage_flags=()
+[ -n "${COVERAGE:-}" ] && coverage_flags=(--coverage-line --coverage-user)
 
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-    --x-assign unique --x-initial unique -O2 --top-module rpk_dma_tb \
+    --x-assign unique --x-initial unique -O2 "${coverage_flags[@]}" --top-module rpk_dma_tb \
     -Mdir "$out/obj" -o Vrpk_dma_tb -f dv/unit/dma/rpk_dma_unit.f > "$out/build.log" 2>&1; then
   tail -40 "$out/build.log"
   echo "RESULT FAIL dma_unit_build"
@@ -15,7 +17,9 @@ fi
 fail=0
 for seed in $seeds; do
   log="$out/seed$seed.log"
-  timeout 600 "$out/obj/Vrpk_dma_tb" +SEED="$seed" > "$log" 2>&1
+  coverage_file=()
+  [ -n "${COVERAGE:-}" ] && coverage_file=(+verilator+coverage+file+"$out/seed$seed.dat")
+  timeout 600 "$out/obj/Vrpk_dma_tb" +SEED="$seed" "${coverage_file[@]}" > "$log" 2>&1
   if grep -q '^RESULT PASS dma_unit$' "$log"; then
     echo "RESULT PASS dma_unit seed $seed"
   else

@@ -44,8 +44,11 @@ UNITS := $(ROOT)/rtl/wrap/rpk_rf_1r1w.sv \
          $(wildcard $(ROOT)/rtl/addinv/rpk_addinv_pkg.sv) \
          $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/addinv/*.sv))
 
+COVERAGE ?=
+COVERAGE_FILE = $(if $(COVERAGE),+verilator+coverage+file+$${log%.log}.dat)
 VFLAGS := --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
-          -x-assign unique -x-initial unique --top-module rpk_expseq_tb
+          -x-assign unique -x-initial unique --top-module rpk_expseq_tb \
+          $(if $(COVERAGE),--coverage-line --coverage-user)
 
 TB_BIN   := $(BUILD)/obj/Vrpk_expseq_tb
 REAL_BIN := $(BUILD)/real/Vrpk_expseq_tb
@@ -66,7 +69,7 @@ test: $(TB_BIN)
 	@set -e; for stall in $(STALLS); do for c in $(CASES); do \
 	  log=$(BUILD)/$$c.stall$$stall.log; \
 	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=$$stall \
-	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "expseq_$$c stall=$$stall FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "expseq_$$c stall=$$stall: no summary"; exit 1; }; \
 	  echo "expseq_$$c stall=$$stall: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
@@ -74,7 +77,7 @@ test: $(TB_BIN)
 	@set -e; for sweep in $(SWEEPS); do \
 	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/sweep_$$name.log; \
 	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
-	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
@@ -82,7 +85,7 @@ test: $(TB_BIN)
 	@set -e; for sweep in $(SECRET_SWEEPS); do \
 	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/sweep_$$name.log; \
 	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
-	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
@@ -102,7 +105,7 @@ real: $(RTL) $(DV)
 	@set -e; for c in $(SECRET); do \
 	  log=$(BUILD)/real_$$c.stall0.log; \
 	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 \
-	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "expseq_$$c stall=0 FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "expseq_$$c stall=0: no summary"; exit 1; }; \
 	  echo "expseq_$$c stall=0: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
@@ -110,7 +113,7 @@ real: $(RTL) $(DV)
 	@set -e; for sweep in $(SWEEPS); do \
 	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/real_sweep_$$name.log; \
 	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
-	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \
@@ -118,7 +121,7 @@ real: $(RTL) $(DV)
 	@set -e; for sweep in $(SECRET_SWEEPS); do \
 	  c=$${sweep%%:*}; name=$${sweep#*:}; log=$(BUILD)/real_sweep_$$name.log; \
 	  $(REAL_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +stall=0 +abort_sweep=$$name \
-	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt > $$log 2>&1 \
+	    +abort_stride=$(STRIDE) +cases=$(ROOT)/dv/tests/cases/expseq_$$c.txt $(COVERAGE_FILE) > $$log 2>&1 \
 	    || { grep -m10 -E 'FAIL|Error|Assertion' $$log; echo "abort sweep $$name FAILED"; exit 1; }; \
 	  grep -q -E 'passed, 0 failed' $$log || { echo "abort sweep $$name: no summary"; exit 1; }; \
 	  echo "abort sweep $$name: $$(grep -E 'passed, [0-9]+ failed' $$log)"; \

@@ -1,6 +1,8 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/host/unit
 SEEDS ?= 1 2 3 4
+COVERAGE ?=
+COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 
 SOURCES := \
 	$(ROOT)/rtl/pkg/rpk_pkg.sv \
@@ -19,7 +21,7 @@ SOURCES := \
 
 WAIVERS := $(ROOT)/dv/unit/host/rpk_host_tb.vlt
 
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	--top-module rpk_host_tb
 
 .PHONY: test lint
@@ -27,7 +29,7 @@ VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial
 test: $(BUILD)/Vrpk_host_tb
 	@set -e; for seed in $(SEEDS); do \
 	  $(BUILD)/Vrpk_host_tb +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    > $(BUILD)/seed$$seed.log 2>&1 || true; \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/seed$$seed.dat) > $(BUILD)/seed$$seed.log 2>&1 || true; \
 	  grep -E '^(PASS|FAIL)|checks' $(BUILD)/seed$$seed.log; \
 	  grep -q '^PASS rpk_host_tb' $(BUILD)/seed$$seed.log || { echo "seed $$seed failed"; exit 1; }; \
 	done

@@ -1,6 +1,8 @@
 ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/pwr
 JOBS  ?= 2
+COVERAGE ?=
+COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/if/rpk_pwr_if.sv \
@@ -17,11 +19,12 @@ build: $(BUILD)/obj/Vrpk_pwr_tb
 $(BUILD)/obj/Vrpk_pwr_tb: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
-	  -x-assign unique -x-initial unique \
+	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_pwr_tb -Mdir $(BUILD)/obj $(RTL) $(DV)
 
 test: $(BUILD)/obj/Vrpk_pwr_tb
-	$(BUILD)/obj/Vrpk_pwr_tb +verilator+rand+reset+2 +verilator+seed+5
+	$(BUILD)/obj/Vrpk_pwr_tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/pwr.dat)
 
 lint:
 	verilator --lint-only -Wall --top-module rpk_pwr_tb $(ROOT)/dv/unit/pwr/lint.vlt $(RTL) $(DV)

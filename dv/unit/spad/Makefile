@@ -2,6 +2,8 @@ ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/spad
 JOBS  ?= 2
 SEEDS ?= 1 2 3 4
+COVERAGE ?=
+COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
 
 RTL := $(ROOT)/rtl/pkg/rpk_pkg.sv \
        $(ROOT)/rtl/if/rpk_spad_if.sv \
@@ -21,7 +23,7 @@ build: $(TB_BIN)
 $(TB_BIN): $(RTL) $(DV)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
-	  -x-assign unique -x-initial unique \
+	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_spad_tb -Mdir $(BUILD)/obj $(RTL) $(DV) > $(BUILD)/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/build.log; exit 1; }
 
@@ -29,12 +31,14 @@ $(TB_BIN): $(RTL) $(DV)
 # writes into the vault, which must be dropped.
 test: $(TB_BIN)
 	@set -e; for seed in $(SEEDS); do \
-	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $(BUILD)/seed$$seed.log 2>&1 || true; \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/seed$$seed.dat) > $(BUILD)/seed$$seed.log 2>&1 || true; \
 	  grep -q '^spad_tb: PASS' $(BUILD)/seed$$seed.log \
 	    && echo "RESULT PASS spad_seed$$seed" \
 	    || { tail -20 $(BUILD)/seed$$seed.log; echo "RESULT FAIL spad_seed$$seed"; exit 1; }; \
 	done
-	@$(TB_BIN) +verilator+rand+reset+2 +seed=9 +spad_vault_write_test > $(BUILD)/vault_write.log 2>&1 || true
+	@$(TB_BIN) +verilator+rand+reset+2 +seed=9 +spad_vault_write_test \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(BUILD)/vault_write.dat) > $(BUILD)/vault_write.log 2>&1 || true
 	@grep -q '^spad_tb: PASS' $(BUILD)/vault_write.log \
 	  && echo "RESULT PASS spad_vault_write" \
 	  || { tail -20 $(BUILD)/vault_write.log; echo "RESULT FAIL spad_vault_write"; exit 1; }

@@ -90,9 +90,13 @@ record. One clock (400 MHz target on ASAP7), one synchronous reset.
 
 ## Running
 
-The checks run in CI with `make lint test elab mutants`, which is what
-`.ci/run` calls after installing its packages (libssl-dev and the Python
-cryptography package).
+`.ci/run` installs its packages (libssl-dev and the Python cryptography
+package) and then runs `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants` side by side. The unit
+benches and the test list run once there, on the coverage build, and their
+results stand for `make test`. The run ends with the count of `RESULT PASS`
+and `RESULT FAIL` lines, and a target that exits with an error but prints
+no `RESULT FAIL` line counts as one failure.
 
 | Command | What it does |
 |---|---|
@@ -100,6 +104,7 @@ cryptography package).
 | `make test` | Every unit testbench, then every line of `dv/tests/test_list.txt` on the top-level testbench. |
 | `make sim T=doc_example` | One test, with a pass/fail line per job. `BITS=` and `SEED=` select the size and seed. |
 | `make cycles` | Product times, job cycles and product counts next to the targets. |
+| `make coverage` | Line, branch and cover-point coverage of `rtl/` over the unit benches and the test list, at least 90 % of lines and of branches. Exclusions with their reasons are in `dv/coverage_exclusions.txt`. |
 | `make elab` | Yosys elaboration, looking for latches, loops, undriven and multiply driven nets. |
 | `make mutants` | The drawn RTL mutants (deliberate test bugs) against their tests. |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz. Needs `FLOW_HOME`. |
