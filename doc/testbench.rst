@@ -542,6 +542,11 @@ not count.
   ``?:`` or a ``case`` item, taken once per source position over every
   instance and bench.
 
+Note that Verilator 5.052 places the counter of a ``case`` arm that ends in
+``return`` after the ``return``, so such an arm never counts even when it
+runs (the arms of ``gcd_buffers`` in the add/inv unit, for example). These
+arms stay in the figures as misses.
+
 The target fails below 90 % of the lines or 90 % of the branches of
 ``rtl/`` as a whole. The figures of each unit (each folder of ``rtl/``) are
 printed for information, and every uncovered line and branch is written by
