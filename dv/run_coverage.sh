@@ -26,7 +26,8 @@ grep -H '^- Verilator: cpu' "$out"/test/*.log \
   | sed -E 's|.*/([^/]+)\.log:- Verilator: cpu ([0-9.]+) s.*|\1 \2|' | sort -k2,2gr > "$out/test_times.txt"
 
 # MERGE
-mapfile -t files < <(find "$out/test" "$out/units" -name '*.dat' | sort)
+# Verilator's own file lists in the build folders end in .dat too.
+mapfile -t files < <(find "$out/test" "$out/units" -name '*.dat' ! -name '*__verFiles.dat' | sort)
 rm -f "$out/merged.dat"
 verilator_coverage --write "$out/merged.dat" "${files[@]}" \
   && verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" \
@@ -58,7 +59,8 @@ for line in open(test_list):
     else:
         fail(f"no coverage file from test {name}")
 for unit in "mont addinv dma spad host expseq pwr".split():
-    runs = glob.glob(f"{out}/units/{unit}/**/*.dat", recursive=True)
+    runs = [run for run in glob.glob(f"{out}/units/{unit}/**/*.dat", recursive=True)
+            if not run.endswith("__verFiles.dat")]
     logs = [log for log in glob.glob(f"{out}/units/{unit}/**/*.log", recursive=True)
             if not os.path.basename(log).startswith("build")]
     missing = [log for log in logs if not os.path.exists(log[:-4] + ".dat")]

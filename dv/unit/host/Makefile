@@ -2,7 +2,10 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/host/unit
 SEEDS ?= 1 2 3 4
 COVERAGE ?=
-COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+# The coverage counters keep Verilator from splitting the scheduler's sweep
+# block, so it reports a loop through sweep_owed that the plain build does
+# not see. The warning costs only speed.
+COVERAGE_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user -Wno-UNOPTFLAT)
 
 SOURCES := \
 	$(ROOT)/rtl/pkg/rpk_pkg.sv \
