@@ -166,16 +166,23 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. None of them is a listed failing test: every test in
 `dv/tests/test_list.txt` passes.
 
-- Coverage and formal proofs are not run yet. The SymbiYosys proofs of ring
-  ordering and of the key firewall do not exist.
+- Formal proofs are not run yet. The SymbiYosys proofs of ring ordering and
+  of the key firewall do not exist.
+- `make coverage` has not yet run in one piece. Its coverage builds, run on
+  the seven unit benches and on 89 of the 114 tests of the list, gave 99.5 %
+  of the lines and 98.6 % of the branches of `rtl/` with the exclusions of
+  `dv/coverage_exclusions.txt`. The 25 tests left out are `rsa_crt_priv`
+  from 2,048 bits, `modexp_sec` from 1,000 bits, `modexp_sec_blind` from
+  1,024 bits, nine `constant_time` shards and `rsa2048_cycles`. `dv/cover_points.txt` does
+  not exist yet, so `make coverage` fails on its cover points.
 - Timing is from synthesis only, before placement, at the slow corner,
   setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
   gate-level check have not been run. Some register arrays inside the units
   are mapped to flops rather than register-file macros.
-- `.ci/run` takes about 25 minutes on the 8-core machine against the ten
-  it aims at: about 9.5 for `make test` and 13 for the 32 mutants. The
-  secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each,
-  and every mutant rebuilds its unit testbench.
+- `.ci/run` has not been timed since it runs its targets side by side and
+  the test list only once. It must end within 30 minutes on 8 cores and 90
+  on 2. The secret-path tests at 2,048 to 4,096 bits run 7 to 17 million
+  cycles each, and every mutant rebuilds its unit testbench.
 - Constant time is checked for equal counts within each shard of
   `constant_time` in `make test`. Equality across the shards is checked only
   by `make cycles`.
