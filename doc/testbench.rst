@@ -604,9 +604,6 @@ The monitor also keeps the start and end cycles of the last pair clear
 (``pair_ctl.clearing``), ``AI_CLEAR`` command and working-half sweep, which
 ``clear_abort`` uses to aim its aborts, and ``bank_words(b)`` for the check
 after the reset sweep.
- and fails on ``km_ready`` without ``km_req``, on ``km_req`` with no
- ``KEY_LOAD`` running, and on ``km_req`` in the cycle after the last word the
- load may take.
 
 Coverage
 --------
