@@ -1,22 +1,42 @@
 #!/usr/bin/env bash
 # Runs every row of the mutant table, or the ids given, each on its own copy.
 set -u
+unset MAKEFLAGS MFLAGS MAKELEVEL BUILD
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 out=${MUTANT_OUT:-$root/build/mutants}
-jobs=${MUTANT_JOBS:-6}
+jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
+# COMPILER CACHE
+# The copies of one bench differ in one line, so most of the C++ that
+# Verilator writes is the same in each. ccache compiles it once, in the
+# reference copy, and the mutants reuse the objects. Without ccache every
+# copy builds in full.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
+  ccache --zero-stats > /dev/null
+else
+  echo "NOTE ccache not installed, so every copy builds its bench in full"
+fi
+
 # UNIT BENCHES
-# Each bench is run through its own Makefile in a fresh copy. The mont
-# prerequisite list is cleared because nothing there is stale, and the
-# addinv and spad Makefiles need their build folder made first.
-bench_command() {
-  case $1 in
-    mont) echo "make -C dv/unit/mont SOURCES= test" ;;
-    addinv | spad | expseq | host | dma | pwr) echo "make -C dv/unit/$1 test" ;;
+# ROOT is passed relative, so that the C++ names the sources alike in every
+# copy and ccache can match it. The mont and dma benches already build from
+# relative paths. The mont prerequisite list is cleared because nothing
+# there is stale.
+bench_make() {
+  local unit=$1
+  shift
+  case $unit in
+    mont) make --no-print-directory -C dv/unit/mont SOURCES= "$@" ;;
+    dma) make --no-print-directory -C dv/unit/dma "$@" ;;
+    addinv | spad | expseq | host | pwr) make --no-print-directory -C "dv/unit/$unit" ROOT=../../.. "$@" ;;
+    top) make --no-print-directory JOBS=2 "$@" ;;
+    *) return 127 ;;
   esac
 }
 
@@ -33,7 +53,7 @@ bench_binary() {
   esac
 }
 
-# The bench must also have printed its own pass line.
+# A full run must also have printed the bench's own pass line.
 bench_passed() {
   local unit=$1 log=$2
   case $unit in
@@ -44,6 +64,25 @@ bench_passed() {
     host) grep -q '^PASS rpk_host_tb' "$log" ;;
     expseq) ! grep -q 'FAILED\|no summary' "$log" && grep -q 'expseq_random stall=60' "$log" ;;
     pwr) grep -q '^PASS rpk_pwr_tb' "$log" ;;
+    *) return 1 ;;
+  esac
+}
+
+# TEST NAMES
+# unit:<unit>[:<make arguments>] runs the whole bench. Make arguments name
+# the part of the bench that kills the mutant, which then runs first on its
+# own. Only if it passes does the whole bench run.
+# top:<test>:<seed>[:<bits>] runs one test of the top-level testbench.
+test_bench() {
+  case $1 in
+    unit:*) local rest=${1#unit:}; echo "${rest%%:*}" ;;
+    top:*) echo top ;;
+  esac
+}
+
+test_part() {
+  case $1 in
+    unit:*:*) local rest=${1#unit:}; echo "${rest#*:}" ;;
   esac
 }
 
@@ -71,6 +110,7 @@ run_eqy() {
   local dir=$1 unit=$2 log=$3
   local top side tree
   top=$(eqy_top "$unit")
+  [ -n "$top" ] || return 1
   {
     for side in gold gate; do
       tree=$root
@@ -87,10 +127,14 @@ run_eqy() {
     echo "depth 5"
   } > "$dir/equiv.eqy"
   rm -rf "$dir/equiv"
-  (cd "$dir" && timeout "$limit" eqy -f equiv.eqy) > "$log" 2>&1 && grep -q 'DONE (PASS' "$log"
+  (cd "$dir" && TMPDIR=/tmp timeout "$limit" eqy -f equiv.eqy) > "$log" 2>&1 && grep -q 'DONE (PASS' "$log"
 }
 
 # ONE COPY
+limited() {
+  timeout "$limit" bash -c '"$@"' _ "$@"
+}
+
 prepare() {
   local dir=$1
   rm -rf "$dir"
@@ -98,74 +142,129 @@ prepare() {
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
 }
 
+# The part named by the test, then the whole bench, each under the
+# wall-clock limit. Returns the first failing exit code, 124 for the limit.
 run_test() {
   local dir=$1 test=$2 log=$3
-  local unit name seed bits
-  if [ "${test%%:*}" = unit ]; then
-    unit=${test#unit:}
-    (cd "$dir" && timeout "$limit" $(bench_command "$unit")) > "$log" 2>&1
+  local bench part name seed bits rc
+  bench=$(test_bench "$test")
+  part=$(test_part "$test")
+  if [ "$bench" = top ]; then
+    IFS=: read -r _ name seed bits <<< "$test"
+    (cd "$dir" && limited bench_make top build/tb/Vrpk_tb \
+      && timeout "$limit" build/tb/Vrpk_tb +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        +T="$name" +SEED="$seed" +BITS="${bits:-0}") > "$log" 2>&1
     return $?
   fi
-  IFS=: read -r _ name seed bits <<< "$test"
-  (cd "$dir" && timeout "$limit" make --no-print-directory JOBS=2 build/tb/Vrpk_tb \
-    && timeout "$limit" build/tb/Vrpk_tb +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +T="$name" +SEED="$seed" +BITS="${bits:-0}") > "$log" 2>&1
+  if [ -n "$part" ]; then
+    # shellcheck disable=SC2086
+    (cd "$dir" && echo "== part: $part" && limited bench_make "$bench" test $part) > "$log" 2>&1
+    rc=$?
+    [ $rc = 0 ] || return $rc
+  fi
+  (cd "$dir" && echo "== whole bench" && limited bench_make "$bench" test) >> "$log" 2>&1
 }
 
 test_passed() {
   local test=$1 log=$2
   local name seed
-  if [ "${test%%:*}" = unit ]; then
-    bench_passed "${test#unit:}" "$log"
+  if [ "$(test_bench "$test")" != top ]; then
+    bench_passed "$(test_bench "$test")" "$log"
     return
   fi
   IFS=: read -r _ name seed _ <<< "$test"
   grep -q "^TEST $name SEED=$seed PASS" "$log"
 }
 
-test_binary() {
-  if [ "${1%%:*}" = unit ]; then bench_binary "${1#unit:}"; else bench_binary top; fi
+# REFERENCE
+# Each bench is built once on the unchanged tree, which fills the compiler
+# cache before any mutant of that bench builds.
+build_reference() {
+  local bench=$1
+  local dir=$out/ref_$bench
+  prepare "$dir"
+  if [ -z "$(bench_binary "$bench")" ]; then
+    echo "RESULT FAIL reference_build_$bench (no such bench)"
+    return
+  fi
+  if [ "$bench" = top ]; then
+    (cd "$dir" && limited bench_make top build/tb/Vrpk_tb) > "$dir/build.log" 2>&1
+  else
+    (cd "$dir" && limited bench_make "$bench" build) > "$dir/build.log" 2>&1
+  fi
+  [ -x "$dir/$(bench_binary "$bench")" ] || echo "RESULT FAIL reference_build_$bench (see $dir/build.log)"
 }
 
-# Reference run of a test on the unchanged tree, so that a bench that
-# already fails is never read as a kill.
+# Every test, and every part a row names, is run on the unchanged tree, so
+# that a bench that already fails is never read as a kill.
 reference() {
-  local test=$1
-  local dir=$out/ref_${test//:/_}
-  prepare "$dir"
-  run_test "$dir" "$test" "$dir/test.log"
-  local rc=$?
-  if [ $rc = 0 ] && test_passed "$test" "$dir/test.log"; then
-    echo "RESULT PASS reference_${test//:/_}"
-  else
-    echo "RESULT FAIL reference_${test//:/_} (rc $rc, see $dir/test.log)"
+  local test=$1 key=${1//[: =]/_}
+  local bench dir log rc
+  bench=$(test_bench "$test")
+  dir=$out/ref_$bench
+  log=$dir/test_$key.log
+  if [ -n "$(test_part "$test")" ]; then
+    # shellcheck disable=SC2046
+    (cd "$dir" && limited bench_make "$bench" test $(test_part "$test")) > "$log" 2>&1
+    rc=$?
+    if [ $rc = 0 ]; then echo "RESULT PASS reference_$key"; else echo "RESULT FAIL reference_$key (rc $rc, see $log)"; fi
+    return
   fi
+  run_test "$dir" "$test" "$log"
+  rc=$?
+  if [ $rc = 0 ] && test_passed "$test" "$log"; then
+    echo "RESULT PASS reference_$key"
+  else
+    echo "RESULT FAIL reference_$key (rc $rc, see $log)"
+  fi
+}
+
+reference_line() {
+  reference "$(sed -n "$1p" "$out/tests.txt")"
+}
+
+mutant_row() {
+  local fields
+  IFS=$'\t' read -r -a fields < <(awk -F'\t' -v id="$1" '$1 == id' "$out/rows.tsv")
+  mutant "${fields[0]}" "${fields[1]}" "${fields[2]}" "${fields[3]}" "${fields[5]}" "${fields[6]}" \
+    "${fields[7]}" "${fields[8]:-}"
 }
 
 mutant() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 waiver=$8
-  local dir=$out/$id rc
+  local dir=$out/$id bench rc moved
   prepare "$dir"
 
-  if ! python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" 2> "$dir/apply.log"; then
-    echo "RESULT FAIL mutant_$id line_gone"
+  moved=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" 2> "$dir/apply.log")
+  rc=$?
+  if [ $rc = 2 ]; then
+    echo "RESULT FAIL mutant_$id line gone ($(cat "$dir/apply.log"))"
+    return
+  elif [ $rc != 0 ]; then
+    echo "RESULT FAIL mutant_$id apply_error (see $dir/apply.log)"
     return
   fi
+  [ -n "$moved" ] && echo "NOTE mutant_$id $file $moved"
 
   if [ "${test%%:*}" = eqy ]; then
     if run_eqy "$dir" "${test#eqy:}" "$dir/equiv.log"; then
       echo "RESULT PASS mutant_$id equivalent"
     else
-      echo "RESULT FAIL mutant_$id not_proved"
+      echo "RESULT FAIL mutant_$id not_proved (see $dir/equiv.log)"
     fi
     return
   fi
 
+  bench=$(test_bench "$test")
+  if [ -z "$(bench_binary "$bench")" ]; then
+    echo "RESULT FAIL mutant_$id unknown_test $test"
+    return
+  fi
   run_test "$dir" "$test" "$dir/test.log"
   rc=$?
-  if [ $rc = 124 ]; then
+  if [ $rc = 124 ] || [ $rc = 137 ]; then
     echo "RESULT FAIL mutant_$id timeout"
-  elif [ ! -x "$dir/$(test_binary "$test")" ]; then
+  elif [ ! -x "$dir/$(bench_binary "$bench")" ]; then
     echo "RESULT FAIL mutant_$id build_error"
   elif [ $rc != 0 ] || ! test_passed "$test" "$dir/test.log"; then
     echo "RESULT PASS mutant_$id killed"
@@ -177,41 +276,90 @@ mutant() {
 }
 
 export root out limit
-export -f eqy_files eqy_top run_eqy bench_command bench_binary bench_passed prepare run_test test_passed test_binary \
-  reference mutant
+export -f bench_make bench_binary bench_passed test_bench test_part eqy_files eqy_top run_eqy prepare \
+  run_test test_passed limited build_reference reference reference_line mutant_row mutant
 
 # TABLE
 rows=$(grep -v -e '^#' -e '^id	' "$table")
 if [ $# -gt 0 ]; then
   rows=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
 fi
-tests=$(printf '%s\n' "$rows" | cut -f8 | grep -v '^eqy:' | sort -u)
+printf '%s\n' "$rows" > "$out/rows.tsv"
+
+# Every row needs its whole bench on the unchanged tree, and the part it
+# names, if any.
+printf '%s\n' "$rows" | cut -f8 | grep -v -e '^eqy:' -e '^$' \
+  | sed -e 'p' -e 's/^\(unit:[^:]*\):.*/\1/' | sort -u > "$out/tests.txt"
+
+# SCHEDULE
+# Make runs the tasks with one job per core. A mutant waits only for the
+# build of its own bench, and the slowest benches are built first.
+{
+  echo "SHELL := bash"
+  targets=""
+  for bench in host dma addinv expseq mont spad pwr top; do
+    grep -q -e "^unit:$bench\$" -e "^unit:$bench:" "$out/tests.txt" \
+      || { [ $bench = top ] && grep -q '^top:' "$out/tests.txt"; } || continue
+    printf 'build_%s:\n\t@build_reference %s\n' "$bench" "$bench"
+    targets+=" build_$bench"
+  done
+  for bench in $(while read -r test; do test_bench "$test"; done < "$out/tests.txt" | sort -u); do
+    [[ " $targets " = *" build_$bench "* ]] && continue
+    printf 'build_%s:\n\t@echo "RESULT FAIL reference_build_%s (no such bench)"\n' "$bench" "$bench"
+    targets+=" build_$bench"
+  done
+  k=0
+  while read -r test; do
+    k=$((k + 1))
+    printf 'reference_%s: build_%s\n\t@reference_line %s\n' "$k" "$(test_bench "$test")" "$k"
+    targets+=" reference_$k"
+  done < "$out/tests.txt"
+  while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+    if [ "${test%%:*}" = eqy ]; then
+      printf '%s:\n\t@mutant_row %s\n' "$id" "$id"
+    else
+      printf '%s: build_%s\n\t@mutant_row %s\n' "$id" "$(test_bench "$test")" "$id"
+    fi
+    targets+=" $id"
+  done < "$out/rows.tsv"
+  echo "all:$targets"
+  echo ".DEFAULT_GOAL := all"
+  echo ".PHONY: all$targets"
+} > "$out/tasks.mk"
 
 start=$(date +%s)
-{
-  printf '%s\n' "$tests" | grep -v '^$' | sed 's/^/ref\t/'
-  printf '%s\n' "$rows" | sed 's/^/mut\t/'
-} | xargs -d '\n' -P "$jobs" -I{} bash -c '
-  IFS=$'"'"'\t'"'"' read -r kind a b c d e f g h i <<< "$1"
-  if [ "$kind" = ref ]; then reference "$a"; else mutant "$a" "$b" "$c" "$d" "$f" "$g" "$h" "$i"; fi
-' _ {} | tee "$out/progress.txt" >&2
+make -s -k -j "$jobs" -f "$out/tasks.mk" | tee "$out/progress.txt" >&2
 
 # RESULTS
 # A mutant whose test already fails on the unchanged tree has no verdict.
 {
-  grep 'reference_' "$out/progress.txt"
-  printf '%s\n' "$rows" | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
-    if grep -q "^RESULT FAIL reference_${test//:/_} " "$out/progress.txt"; then
-      echo "RESULT FAIL mutant_$id no_reference ($test fails unchanged)"
+  grep '^RESULT .* reference_' "$out/progress.txt"
+  grep '^NOTE ' "$out/progress.txt"
+  while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+    [ -n "$id" ] || continue
+    base=$(printf '%s' "$test" | sed 's/^\(unit:[^:]*\):.*/\1/')
+    bad=""
+    for t in "$base" "$test"; do
+      [ "${t%%:*}" = eqy ] && continue
+      if ! grep -q "^RESULT PASS reference_${t//[: =]/_}\$" "$out/progress.txt"; then
+        bad=$t
+      fi
+    done
+    if [ -n "$bad" ]; then
+      echo "RESULT FAIL mutant_$id no_reference ($bad did not pass unchanged)"
     else
-      grep -m1 " mutant_$id " "$out/progress.txt" || echo "RESULT FAIL mutant_$id no_result"
+      grep -m1 "^RESULT [A-Z]* mutant_$id " "$out/progress.txt" || echo "RESULT FAIL mutant_$id no_result"
     fi
-  done
+  done < "$out/rows.tsv"
 } > "$out/results.txt"
 cat "$out/results.txt"
 
+if [ -n "${OBJCACHE:-}" ]; then
+  ccache --print-stats | awk -F'\t' '$1 ~ /^(direct_cache_hit|preprocessed_cache_hit|cache_miss)$/ {
+    printf "ccache %s %s\n", $1, $2 }'
+fi
 echo "mutants: $(grep -c 'PASS mutant_.* killed' "$out/results.txt") killed," \
   "$(grep -c 'PASS mutant_.* equivalent' "$out/results.txt") equivalent," \
   "$(grep -c 'PASS mutant_.* waived' "$out/results.txt") waived," \
-  "$(grep -c 'FAIL mutant_' "$out/results.txt") failed, $(( $(date +%s) - start )) s"
+  "$(grep -c 'FAIL mutant_' "$out/results.txt") failed, $(( $(date +%s) - start )) s on $jobs jobs"
 ! grep -q '^RESULT FAIL' "$out/results.txt"

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 out=${1:-build}/unit/dma
-seeds=${DMA_SEEDS:-"1 2 3"}
+seeds=${DMA_SEEDS-"1 2 3"}
 mkdir -p "$out"
 
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \

@@ -22,7 +22,9 @@ WAIVERS := $(ROOT)/dv/unit/host/rpk_host_tb.vlt
 VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
 	--top-module rpk_host_tb
 
-.PHONY: test lint
+.PHONY: test lint build
+
+build: $(BUILD)/Vrpk_host_tb
 
 test: $(BUILD)/Vrpk_host_tb
 	@set -e; for seed in $(SEEDS); do \
