@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import sys
 
-GONE = 2
+GONE = 3
 
 
 def unescape(text):

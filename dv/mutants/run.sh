@@ -7,6 +7,7 @@ table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 out=${MUTANT_OUT:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-1800}
+build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
@@ -135,6 +136,10 @@ limited() {
   timeout "$limit" bash -c '"$@"' _ "$@"
 }
 
+build_limited() {
+  timeout "$build_limit" bash -c '"$@"' _ "$@"
+}
+
 prepare() {
   local dir=$1
   rm -rf "$dir"
@@ -151,14 +156,17 @@ run_test() {
   part=$(test_part "$test")
   if [ "$bench" = top ]; then
     IFS=: read -r _ name seed bits <<< "$test"
-    (cd "$dir" && limited bench_make top build/tb/Vrpk_tb \
+    (cd "$dir" && build_limited bench_make top build/tb/Vrpk_tb \
       && timeout "$limit" build/tb/Vrpk_tb +verilator+rand+reset+2 +verilator+seed+"$seed" \
         +T="$name" +SEED="$seed" +BITS="${bits:-0}") > "$log" 2>&1
     return $?
   fi
+  (cd "$dir" && echo "== build" && build_limited bench_make "$bench" build) > "$log" 2>&1
+  rc=$?
+  [ $rc = 0 ] || return $rc
   if [ -n "$part" ]; then
     # shellcheck disable=SC2086
-    (cd "$dir" && echo "== part: $part" && limited bench_make "$bench" test $part) > "$log" 2>&1
+    (cd "$dir" && echo "== part: $part" && limited bench_make "$bench" test $part) >> "$log" 2>&1
     rc=$?
     [ $rc = 0 ] || return $rc
   fi
@@ -188,9 +196,9 @@ build_reference() {
     return
   fi
   if [ "$bench" = top ]; then
-    (cd "$dir" && limited bench_make top build/tb/Vrpk_tb) > "$dir/build.log" 2>&1
+    (cd "$dir" && build_limited bench_make top build/tb/Vrpk_tb) > "$dir/build.log" 2>&1
   else
-    (cd "$dir" && limited bench_make "$bench" build) > "$dir/build.log" 2>&1
+    (cd "$dir" && build_limited bench_make "$bench" build) > "$dir/build.log" 2>&1
   fi
   [ -x "$dir/$(bench_binary "$bench")" ] || echo "RESULT FAIL reference_build_$bench (see $dir/build.log)"
 }
@@ -237,7 +245,7 @@ mutant() {
 
   moved=$(python3 "$root/dv/mutants/apply.py" "$dir/$file" "$line" "$old" "$new" 2> "$dir/apply.log")
   rc=$?
-  if [ $rc = 2 ]; then
+  if [ $rc = 3 ]; then
     echo "RESULT FAIL mutant_$id line gone ($(cat "$dir/apply.log"))"
     return
   elif [ $rc != 0 ]; then
@@ -275,9 +283,9 @@ mutant() {
   fi
 }
 
-export root out limit
+export root out limit build_limit
 export -f bench_make bench_binary bench_passed test_bench test_part eqy_files eqy_top run_eqy prepare \
-  run_test test_passed limited build_reference reference reference_line mutant_row mutant
+  run_test test_passed limited build_limited build_reference reference reference_line mutant_row mutant
 
 # TABLE
 rows=$(grep -v -e '^#' -e '^id	' "$table")
@@ -292,39 +300,42 @@ printf '%s\n' "$rows" | cut -f8 | grep -v -e '^eqy:' -e '^$' \
   | sed -e 'p' -e 's/^\(unit:[^:]*\):.*/\1/' | sort -u > "$out/tests.txt"
 
 # SCHEDULE
-# Make runs the tasks with one job per core. A mutant waits only for the
-# build of its own bench, and the slowest benches are built first.
+# Make runs the tasks with one job per core, in the order of the list. A
+# mutant waits only for the build of its own bench. The sequencer comes
+# first because its bench runs longest, then the benches with the longest
+# builds.
+rank() {
+  case $1 in
+    expseq) echo 1 ;; host) echo 2 ;; dma) echo 3 ;; addinv) echo 4 ;;
+    mont) echo 5 ;; spad) echo 6 ;; pwr) echo 7 ;; *) echo 8 ;;
+  esac
+}
 {
-  echo "SHELL := bash"
-  targets=""
-  for bench in host dma addinv expseq mont spad pwr top; do
-    grep -q -e "^unit:$bench\$" -e "^unit:$bench:" "$out/tests.txt" \
-      || { [ $bench = top ] && grep -q '^top:' "$out/tests.txt"; } || continue
-    printf 'build_%s:\n\t@build_reference %s\n' "$bench" "$bench"
-    targets+=" build_$bench"
-  done
   for bench in $(while read -r test; do test_bench "$test"; done < "$out/tests.txt" | sort -u); do
-    [[ " $targets " = *" build_$bench "* ]] && continue
-    printf 'build_%s:\n\t@echo "RESULT FAIL reference_build_%s (no such bench)"\n' "$bench" "$bench"
-    targets+=" build_$bench"
+    printf '0%s\tbuild_%s\t\tbuild_reference %s\n' "$(rank "$bench")" "$bench" "$bench"
   done
   k=0
   while read -r test; do
     k=$((k + 1))
-    printf 'reference_%s: build_%s\n\t@reference_line %s\n' "$k" "$(test_bench "$test")" "$k"
-    targets+=" reference_$k"
+    bench=$(test_bench "$test")
+    printf '1%s\treference_%s\tbuild_%s\treference_line %s\n' "$(rank "$bench")" "$k" "$bench" "$k"
   done < "$out/tests.txt"
   while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+    [ -n "$id" ] || continue
     if [ "${test%%:*}" = eqy ]; then
-      printf '%s:\n\t@mutant_row %s\n' "$id" "$id"
+      printf '10\t%s\t\tmutant_row %s\n' "$id" "$id"
     else
-      printf '%s: build_%s\n\t@mutant_row %s\n' "$id" "$(test_bench "$test")" "$id"
+      bench=$(test_bench "$test")
+      printf '1%s\t%s\tbuild_%s\tmutant_row %s\n' "$(rank "$bench")" "$id" "$bench" "$id"
     fi
-    targets+=" $id"
   done < "$out/rows.tsv"
-  echo "all:$targets"
+} | sort -s -t$'\t' -k1,1 > "$out/tasks.txt"
+{
+  echo "SHELL := bash"
+  awk -F'\t' '{ printf "%s: %s\n\t@%s\n", $2, $3, $4 }' "$out/tasks.txt"
+  echo "all: $(cut -f2 "$out/tasks.txt" | tr '\n' ' ')"
   echo ".DEFAULT_GOAL := all"
-  echo ".PHONY: all$targets"
+  echo ".PHONY: all $(cut -f2 "$out/tasks.txt" | tr '\n' ' ')"
 } > "$out/tasks.mk"
 
 start=$(date +%s)
