@@ -116,24 +116,84 @@ Running
 -------
 
 ``make mutants`` runs ``dv/mutants/run.sh``, which takes every row (or the
-ids given on its command line), copies ``rtl/``, ``dv/`` and the Makefile to
-``build/mutants/<id>/``, checks that the line still holds the old text,
-writes the new text and runs the row's test there. Six copies run at a time,
-and each unit bench builds with two Verilator threads. The test column takes
-three forms:
+ids given on its command line) and runs it on its own copy of ``rtl/``,
+``dv/`` and the Makefile under ``build/mutants/<id>/``. The script writes
+its tasks into ``build/mutants/tasks.mk`` and runs them with make, one job
+per core (``nproc``, or ``MUTANT_JOBS``):
+
+- ``build_<bench>`` builds one unit bench on an unchanged copy
+  (``build/mutants/ref_<bench>/``).
+- ``reference_<n>`` runs one test of the table on that unchanged copy once
+  its build is done.
+- ``<id>`` applies the row's mutant to its copy and runs the row's test. It
+  waits only for the build of its own bench, and an ``eqy:`` row waits for
+  nothing.
+
+Make starts the tasks in list order as their inputs are ready. The builds
+come first, then the ``eqy:`` rows, then the references and mutants of each
+bench. The sequencer bench leads both lists because its runs are the
+longest, followed by the host, DMA and add/inv benches, whose builds are.
+
+The test column takes four forms:
 
 - ``unit:<unit>`` runs ``make -C dv/unit/<unit> test`` in the copy.
+- ``unit:<unit>:<make arguments>`` first runs the bench's ``test`` target
+  with those arguments, which select the part of the bench that kills the
+  mutant (for example ``STALLS=0 CASES=modexp_pub SWEEPS= SECRET_SWEEPS=``
+  on the sequencer bench). A failure there is a kill. If that part passes,
+  the whole bench runs as for ``unit:<unit>``, so the verdict is the same as
+  with the whole bench alone.
 - ``top:<test>:<seed>[:<bits>]`` builds the top-level testbench in the copy
   and runs that one test.
 - ``eqy:<unit>`` compares the mutated unit with the unchanged one by eqy
   instead of a test, for a mutant shown to be equivalent.
 
-Every test named in the table is also run once on an unchanged copy. If that
-reference run fails, no row that uses the test gets a verdict.
+Every test named in the table, and every part a row names, is also run
+once on the unchanged copy. If that reference run fails, no row that uses
+it gets a verdict.
 
-A mutant is killed when its test fails: a failed check, an assertion, or the
-testbench's own cycle watchdog. A build error and a wall-clock time-out (30
-minutes per copy) are never counted as kills. Each row prints one line:
+A mutant is killed when its test fails: a failed check, an assertion, or
+the testbench's own cycle watchdog. Each copy builds its bench under a
+wall-clock limit of 3,600 s (``MUTANT_BUILD_TIMEOUT``) and then runs each
+test command under a limit of 1,800 s (``MUTANT_TIMEOUT``). A build error
+and a build or run past its wall-clock limit are never counted as kills.
+
+Shared builds
+~~~~~~~~~~~~~
+
+The copies of one bench differ in one RTL line, so most of the C++ that
+Verilator writes for them is the same. When ``ccache`` is installed, the
+script sets Verilator's ``OBJCACHE`` to it, with one cache in
+``build/mutants/ccache``. The reference build fills the cache, and each
+mutant build compiles only the C++ files whose text changed. The Verilator
+runtime objects are shared by every bench. Note that Verilator concatenates
+its output into as many files as the bench has build jobs (two), so a
+mutant usually recompiles one of the two groups and its slow-path partner.
+
+The benches are given ``ROOT`` as the relative path ``../../..``. With an
+absolute ``ROOT`` every assertion and ``$display`` in the generated C++
+carries the copy's own path, and no file would match the cache. The mont
+and DMA benches already build from relative paths.
+
+Without ``ccache`` the script runs the same tasks and every copy builds its
+bench in full, which is slower but gives the same verdicts.
+
+Moved lines
+~~~~~~~~~~~
+
+Edits above a row's line move it. ``dv/mutants/apply.py`` uses the row's
+line when it holds the old text exactly. Otherwise it looks for the old
+text as a whole line in the same file. If the text occurs exactly once, the
+mutant is applied there and the run prints
+``NOTE mutant_<id> <file> moved from line <a> to line <b>``. If it occurs
+nowhere or on more than one line, the row prints ``RESULT FAIL mutant_<id>
+line gone`` with the reason, and the row must then be taken out of the
+table by hand as the rule above says. The script never rewrites the table.
+
+Result lines
+~~~~~~~~~~~~
+
+Each row prints one line:
 
 .. list-table::
    :header-rows: 1
@@ -153,14 +213,19 @@ minutes per copy) are never counted as kills. Each row prints one line:
      - The copy did not build (no kill, the row leaves the table).
    * - ``RESULT FAIL mutant_<id> timeout``
      - The copy ran past the wall-clock limit (no kill).
-   * - ``RESULT FAIL mutant_<id> line_gone``
-     - The line no longer holds the old text.
+   * - ``RESULT FAIL mutant_<id> line gone``
+     - The old text is not on the row's line and not on exactly one other
+       line of the file.
    * - ``RESULT FAIL mutant_<id> no_reference``
-     - The test fails on the unchanged tree, so the row has no verdict.
+     - The test or part fails on the unchanged tree, so the row has no
+       verdict.
    * - ``RESULT FAIL mutant_<id> not_proved``
      - eqy did not prove an ``eqy:`` row equivalent.
+   * - ``RESULT FAIL mutant_<id> unknown_test``
+     - The test column names no bench that the script knows.
 
-The script exits non-zero on any FAIL line.
+The script exits non-zero on any FAIL line, including a failed reference
+build or reference run.
 
 Equivalence runs
 ----------------
@@ -182,11 +247,17 @@ and power control were added. Of the 32 rows now in the table, 16 are
 control and 16 datapath, and every row is caught by its own unit bench or
 proved by eqy, so no top-level test is needed. The eight rows of the second
 draw were run on their own, each after a reference run of its bench on the
-unchanged tree: six were killed, m32 was proved equivalent and m34 survived and
-is waived. The last full run of ``dv/mutants/run.sh`` (the script behind
-``make mutants``), in ``.ci/run`` on an otherwise idle machine, took 767 s
-and gave 29 kills, one equivalence and the two waivers, every reference run
-passing.
+unchanged tree: six were killed, m32 was proved equivalent and m34 survived
+and is waived.
+
+With the shared builds the whole table was run once more through
+``dv/mutants/run.sh``, in two calls that split the rows by bench (host, DMA,
+add/inv and scratchpad rows in one, the others in the other), on a machine
+shared with other builds at a load average of 20 to 47. Every reference
+run that finished passed, and the verdicts are in the table below. The
+column gives the verdict of that run, and ``earlier`` marks a row whose run
+had not finished when this note was written, with the verdict of the last
+full run.
 
 .. list-table::
    :header-rows: 1
@@ -511,14 +582,31 @@ The bench verdict stands in the table.
 Limits
 ------
 
-- The aim is a run near five minutes on the 8-core machine, and the last
-  full run took 705 s. Most of the time goes to Verilator builds, because
-  every copy builds its bench from scratch. The machine was shared with
-  other builds during every run, and the first full run took 3,172 s at a
-  load average near 30. A run on an idle machine was not measured.
+- CI must run all six targets within 30 minutes on 8 cores and within 90
+  minutes on 2 cores. The earlier full runs of ``make mutants`` took 705 to
+  767 s on 8 cores with six copies at a time, when every copy built its
+  bench from scratch. A clean figure for the shared builds, on 8 cores and
+  on 2 cores (``taskset -c 0,1``), has not been measured yet. The machine
+  ran at a load average of 20 to 47 from other builds during every run, and
+  the 2-core run was stopped after its host and DMA reference builds ran
+  past the 1,800 s limit that then bounded builds as well as runs.
+- In the shared run the add/inv reference build took 1,190 s, while each
+  add/inv mutant took 105 to 261 s from its copy to its verdict, build
+  included. The ccache counts of the two calls were 105 hits and 55 misses
+  (host, DMA, add/inv, scratchpad) and 196 hits and 29 misses (the other
+  benches, on a cache carried over from a stopped run).
+- The host bench is the longest build. Its reference build took more than
+  30 minutes at the load above.
+- The sequencer bench runs longest. The two waived rows (m14 and m34) and
+  the reference run the whole bench, and those three runs were still going
+  after 1,540 s in the shared run.
+- No row names a part of its bench yet. Every killed row of the sequencer
+  bench fails in a case file of the first stall pass, so a named part would
+  save little.
 - Nine rows ran past the 15-minute wall-clock limit of the first run: m05,
   m06, m18, m19, m20, m26, m27 and m28 while still building, and m13 while
-  running. The limit is now 30 minutes, and none timed out in the last run.
+  running. The limit is now 30 minutes for a run and 60 minutes for a
+  build.
 - The sequencer bench failed on the unchanged tree during the first run
   (abort sweep case ``pub_s1_e65537_abort604`` gave status 00 where 21 was
   expected), and the DMA bench failed on the unchanged tree in one rerun (a

@@ -169,8 +169,9 @@ weakness. None of them is a listed failing test: every test in
   are mapped to flops rather than register-file macros.
 - `.ci/run` takes about 25 minutes on the 8-core machine against the ten
   it aims at: about 9.5 for `make test` and 13 for the 32 mutants. The
-  secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each,
-  and every mutant rebuilds its unit testbench.
+  secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each.
+  The mutant copies now reuse their bench's reference build through ccache,
+  and `make mutants` has not been timed again on a quiet machine.
 - Constant time is checked for equal counts within each shard of
   `constant_time` in `make test`. Equality across the shards is checked only
   by `make cycles`.
