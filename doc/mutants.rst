@@ -278,7 +278,7 @@ full run.
      - ``&&``
      - ``||``
      - ``unit:host``
-     - killed
+     - killed (earlier)
    * - m02
      - host
      - control
@@ -286,7 +286,7 @@ full run.
      - ``&&``
      - ``||``
      - ``unit:host``
-     - killed
+     - killed (earlier)
    * - m03
      - host
      - control
@@ -294,7 +294,7 @@ full run.
      - ``<=``
      - ``<``
      - ``unit:host``
-     - killed
+     - killed (earlier)
    * - m04
      - dma
      - control
@@ -310,7 +310,7 @@ full run.
      - ``!``
      - removed
      - ``unit:dma``
-     - killed
+     - killed (earlier)
    * - m06
      - dma
      - control
@@ -358,7 +358,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:host``
-     - killed
+     - killed (earlier)
    * - m17
      - host
      - datapath
@@ -366,7 +366,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:host``
-     - killed
+     - killed (earlier)
    * - m18
      - dma
      - datapath
@@ -374,7 +374,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:dma``
-     - killed
+     - killed (earlier)
    * - m19
      - dma
      - datapath
@@ -382,7 +382,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:dma``
-     - killed
+     - killed (earlier)
    * - m20
      - dma
      - datapath
@@ -390,7 +390,7 @@ full run.
      - ``-``
      - ``+``
      - ``unit:dma``
-     - killed
+     - killed (earlier)
    * - m21
      - spad
      - datapath
@@ -398,7 +398,7 @@ full run.
      - ``1'b1``
      - ``1'b0``
      - ``unit:spad``
-     - killed
+     - killed (earlier)
    * - m22
      - mont
      - datapath
@@ -470,7 +470,7 @@ full run.
      - ``1'b1``
      - ``1'b0``
      - ``unit:spad``
-     - killed
+     - killed (earlier)
    * - m32
      - mont
      - control
@@ -598,8 +598,10 @@ Limits
 - The host bench is the longest build. Its reference build took more than
   30 minutes at the load above.
 - The sequencer bench runs longest. The two waived rows (m14 and m34) and
-  the reference run the whole bench, and those three runs were still going
-  after 1,540 s in the shared run.
+  the reference run the whole bench, which took 1,737 s for each waived row
+  (build included) and 1,752 s for the reference in the shared run. The
+  call that held the sequencer, mont and power rows took 1,775 s on 8 jobs
+  with 19.5 minutes of user CPU time.
 - No row names a part of its bench yet. Every killed row of the sequencer
   bench fails in a case file of the first stall pass, so a named part would
   save little.
