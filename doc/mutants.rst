@@ -310,7 +310,7 @@ full run.
      - ``!``
      - removed
      - ``unit:dma``
-     - killed (earlier)
+     - killed
    * - m06
      - dma
      - control
@@ -374,7 +374,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:dma``
-     - killed (earlier)
+     - killed
    * - m19
      - dma
      - datapath
@@ -382,7 +382,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:dma``
-     - killed (earlier)
+     - killed
    * - m20
      - dma
      - datapath
@@ -390,7 +390,7 @@ full run.
      - ``-``
      - ``+``
      - ``unit:dma``
-     - killed (earlier)
+     - killed
    * - m21
      - spad
      - datapath
