@@ -278,7 +278,7 @@ full run.
      - ``&&``
      - ``||``
      - ``unit:host``
-     - killed (earlier)
+     - killed
    * - m02
      - host
      - control
@@ -286,7 +286,7 @@ full run.
      - ``&&``
      - ``||``
      - ``unit:host``
-     - killed (earlier)
+     - killed
    * - m03
      - host
      - control
@@ -294,7 +294,7 @@ full run.
      - ``<=``
      - ``<``
      - ``unit:host``
-     - killed (earlier)
+     - killed
    * - m04
      - dma
      - control
@@ -358,7 +358,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:host``
-     - killed (earlier)
+     - killed
    * - m17
      - host
      - datapath
@@ -366,7 +366,7 @@ full run.
      - ``+``
      - ``-``
      - ``unit:host``
-     - killed (earlier)
+     - killed
    * - m18
      - dma
      - datapath
@@ -592,11 +592,13 @@ Limits
   past the 1,800 s limit that then bounded builds as well as runs.
 - In the shared run the add/inv reference build took 1,190 s, while each
   add/inv mutant took 105 to 261 s from its copy to its verdict, build
-  included. The ccache counts of the two calls were 105 hits and 55 misses
-  (host, DMA, add/inv, scratchpad) and 196 hits and 29 misses (the other
-  benches, on a cache carried over from a stopped run).
-- The host bench is the longest build. Its reference build took more than
-  30 minutes at the load above.
+  included. The ccache counts of the two calls were 198 hits and 98 misses
+  (host, DMA, add/inv, scratchpad, counted before the two scratchpad rows
+  ended) and 196 hits and 29 misses (the other benches, on a cache carried
+  over from a stopped run).
+- The host bench is the longest build. Its reference build took 1,848 s at
+  the load above, and each host mutant took 694 to 866 s from its copy to
+  its verdict, build included.
 - The sequencer bench runs longest. The two waived rows (m14 and m34) and
   the reference run the whole bench, which took 1,737 s for each waived row
   (build included) and 1,752 s for the reference in the shared run. The
