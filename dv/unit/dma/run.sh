@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 out=${1:-build}/unit/dma
-seeds=${DMA_SEEDS:-"1 2 3"}
+seeds=${DMA_SEEDS-"1 2 3"}
 mkdir -p "$out"
 coverage_flags=()
 [ -n "${COVERAGE:-}" ] && coverage_flags=(--coverage-line --coverage-user)
