@@ -1579,9 +1579,6 @@ Choices where the interface note is silent:
 
 Known issues and gaps of the key tests:
 
-* ``KEY_LOAD``, ``ZEROIZE`` and the slot checks are not in the RTL of this
-  build, so every key test fails (records say ``UNSUPPORTED``, and jobs on
-  loaded slots say ``SLOT_EMPTY``). The list marks them as known issues.
 * The key scoreboard reports an output that legitimately repeats a word of
   a public modulus (RSA on m = n - 1) as a leak, unless the test exempts
   that word.
