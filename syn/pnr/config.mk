@@ -1,0 +1,64 @@
+export PLATFORM = asap7
+
+# UNIT SELECTION
+# RPK_UNIT names the module that is laid out. rpk_top is only taken through
+# the synthesis step, with its hierarchy kept, for the per-unit counts.
+RPK_UNIT ?= rpk_top
+RPK_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+export DESIGN_NAME = $(RPK_UNIT)
+export DESIGN_NICKNAME = rpk_$(patsubst rpk_%,%,$(RPK_UNIT))
+
+# SOURCES
+export VERILOG_FILES = $(addprefix $(RPK_ROOT)/,$(filter %.sv,$(shell cat $(RPK_ROOT)/rtl/rpk.f)))
+export VERILOG_DEFINES = -D RPK_ASAP7
+export SDC_FILE = $(RPK_ROOT)/syn/pnr/rpk_unit.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# Every unit below the top has interface ports, which the layout flattens
+# into one pin per signal.
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_HIERARCHICAL ?= 0
+export ADDER_MAP_FILE :=
+
+# The micro-program ROM of rpk_expseq (512 x 88) is the one array above the
+# flow's 4,096-bit limit. Its words are constants, so it maps to gates.
+export SYNTH_MEMORY_MAX_BITS = 45056
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# The pair takes both multipliers as macros from the abstract of the
+# rpk_mont layout, which must have run first.
+ifeq ($(RPK_UNIT),rpk_mont_pair)
+  RPK_MONT_RESULTS = $(WORK_HOME)/results/asap7/rpk_mont/base
+  export SYNTH_BLACKBOXES = rpk_mont
+  export ADDITIONAL_LEFS += $(RPK_MONT_RESULTS)/rpk_mont.lef
+  export ADDITIONAL_LIBS += $(RPK_MONT_RESULTS)/rpk_mont_WC.lib
+  RPK_BLOCK_BC_LIBS = $(RPK_MONT_RESULTS)/rpk_mont_BC.lib
+endif
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LIBS)) \
+                      $(RPK_BLOCK_BC_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Setup at WC and hold at each corner, which the stock report merges.
+export POST_FINAL_REPORT_TCL = $(RPK_ROOT)/syn/pnr/corner_report.tcl
+
+# A far-missed clock can stop detailed routing in the incremental repair.
+export SKIP_INCREMENTAL_REPAIR = 1

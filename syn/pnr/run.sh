@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+work=$1
+unit=${2:-}
+pnr_dir=$(cd "$(dirname "$0")" && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
+export TMPDIR=${TMPDIR:-/tmp}
+export TERM=${TERM:-dumb}
+
+# Largest first. rpk_mont_pair takes the abstract of rpk_mont.
+units="rpk_mont rpk_mont_pair rpk_spad rpk_addinv rpk_expseq rpk_dma rpk_host rpk_pwr"
+
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$pnr_dir/config.mk" WORK_HOME="$work"
+  NUM_CORES="${NUM_CORES:-6}")
+
+# HIERARCHICAL COUNTS
+# rpk_top is taken only through synthesis, with its hierarchy kept.
+if [ "$unit" = rpk_top ]; then
+  "${flow[@]}" RPK_UNIT=rpk_top SYNTH_HIERARCHICAL=1 synth
+  python3 "$pnr_dir/counts.py" "$work/reports/asap7/rpk_top/base/synth_stat.txt"
+  exit
+fi
+
+status=0
+for name in ${unit:-$units}; do
+  log=$work/$name.log
+  start=$(date +%s)
+  rc=0
+  /usr/bin/time -v -o "$work/$name.time" "${flow[@]}" RPK_UNIT="$name" finish generate_abstract \
+    > "$log" 2>&1 || rc=$?
+  echo "pnr $name: flow exit $rc after $(( $(date +%s) - start )) s, log $log"
+  python3 "$pnr_dir/report.py" "$work" "$name" || status=1
+  [ "$rc" -eq 0 ] || status=1
+done
+exit $status
