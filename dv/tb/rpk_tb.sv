@@ -324,6 +324,9 @@ module rpk_tb;
   );
 
   // POWER AND CLEARING MONITORS
+  // Both read signals inside the design, which the flat gate-level netlist
+  // does not keep.
+`ifndef RPK_GLS
   rpk_toggle_monitor u_toggle (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -373,6 +376,7 @@ module rpk_tb;
       .sweep_kind      (dut.sweep.kind),
       .sweep_busy      (dut.sweep.busy)
   );
+`endif
 
   // VERDICT HELPERS
   function automatic longint unsigned cycle_now();
@@ -387,8 +391,15 @@ module rpk_tb;
   function automatic int total_errors();
     return tb_error_count + int'(u_mem.error_count) + int'(u_trng.error_count) +
         int'(u_km.error_count) + int'(u_qch.error_count) + int'(u_axi_chk.error_count) +
-        int'(u_apb_chk.error_count) + int'(u_key_sb.error_count) + int'(u_toggle.error_count) +
-        int'(u_clear.error_count);
+        int'(u_apb_chk.error_count) + int'(u_key_sb.error_count) + monitor_errors();
+  endfunction
+
+  function automatic int monitor_errors();
+`ifdef RPK_GLS
+    return 0;
+`else
+    return int'(u_toggle.error_count) + int'(u_clear.error_count);
+`endif
   endfunction
 
   // Every port the testbench drives changes DriveSkew after a rising edge,
@@ -479,7 +490,15 @@ module rpk_tb;
   `include "rpk_tests.svh"
   `include "rpk_tests_keys.svh"
   `include "rpk_tests_secret.svh"
+`ifdef RPK_GLS
+  // The power tests watch the gated clocks and the sweep state, so they are
+  // not built at gate level and are reported as unknown tests there.
+  task automatic run_test_power(input string name, output bit found);
+    found = 0;
+  endtask
+`else
   `include "rpk_tests_power.svh"
+`endif
 
   // VERDICT
   task automatic finish_test();

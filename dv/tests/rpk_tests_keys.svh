@@ -398,8 +398,23 @@ class rpk_tests_keys extends rpk_tests;
   function logic [63:0] key_vault_word(int slot, int i);
     int vault = rpk_pkg::SlotWords * slot + i;
     int row = vault >> 1;
+`ifdef RPK_GLS
+    // At gate level each bank is four macro models of 256 rows.
+    logic [7:0] line = row[7:0];
+    case ({vault[0], row[9:8]})
+      3'b000: return dut.\u_spad.g_bank[2].u_ram.g_macro[0].u_macro .mem[line];
+      3'b001: return dut.\u_spad.g_bank[2].u_ram.g_macro[1].u_macro .mem[line];
+      3'b010: return dut.\u_spad.g_bank[2].u_ram.g_macro[2].u_macro .mem[line];
+      3'b011: return dut.\u_spad.g_bank[2].u_ram.g_macro[3].u_macro .mem[line];
+      3'b100: return dut.\u_spad.g_bank[3].u_ram.g_macro[0].u_macro .mem[line];
+      3'b101: return dut.\u_spad.g_bank[3].u_ram.g_macro[1].u_macro .mem[line];
+      3'b110: return dut.\u_spad.g_bank[3].u_ram.g_macro[2].u_macro .mem[line];
+      default: return dut.\u_spad.g_bank[3].u_ram.g_macro[3].u_macro .mem[line];
+    endcase
+`else
     if (vault[0]) return dut.u_spad.g_bank[3].u_ram.mem[row];
     return dut.u_spad.g_bank[2].u_ram.mem[row];
+`endif
   endfunction
 
   // Counts the nonzero words of a slot

@@ -34,14 +34,18 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# The pair takes both multipliers as macros from the abstract of the
-# rpk_mont layout, which must have run first.
-ifeq ($(RPK_UNIT),rpk_mont_pair)
-  RPK_MONT_RESULTS = $(WORK_HOME)/results/asap7/rpk_mont/base
-  export SYNTH_BLACKBOXES = rpk_mont
-  export ADDITIONAL_LEFS += $(RPK_MONT_RESULTS)/rpk_mont.lef
-  export ADDITIONAL_LIBS += $(RPK_MONT_RESULTS)/rpk_mont_WC.lib
-  RPK_BLOCK_BC_LIBS = $(RPK_MONT_RESULTS)/rpk_mont_BC.lib
+# BLOCKS
+# rpk_mont is too large to route in one piece, so its two 64x64 multipliers
+# are laid out first and placed in it as macros, and the pair takes both
+# multipliers as macros in turn. A block's layout must have run first.
+RPK_BLOCKS_rpk_mont = rpk_mont_mul64
+RPK_BLOCKS_rpk_mont_pair = rpk_mont
+RPK_BLOCKS = $(RPK_BLOCKS_$(RPK_UNIT))
+ifneq ($(RPK_BLOCKS),)
+  export SYNTH_BLACKBOXES = $(RPK_BLOCKS)
+  export ADDITIONAL_LEFS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block).lef)
+  export ADDITIONAL_LIBS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_WC.lib)
+  RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
 endif
 
 # CORNERS

@@ -8,8 +8,8 @@ pnr_dir=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
 
-# Largest first. rpk_mont_pair takes the abstract of rpk_mont.
-units="rpk_mont rpk_mont_pair rpk_spad rpk_addinv rpk_expseq rpk_dma rpk_host rpk_pwr"
+# Largest first, each block ahead of the unit that places it as a macro.
+units="rpk_mont_mul64 rpk_mont rpk_mont_pair rpk_expseq rpk_dma rpk_addinv rpk_host rpk_spad rpk_pwr"
 
 mkdir -p "$work"
 work=$(cd "$work" && pwd)

@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+build=$1
+out=$build/gls
+gls_dir=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$gls_dir/../.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+jobs=${JOBS:-4}
+export TMPDIR=${TMPDIR:-/tmp}
+export TERM=${TERM:-dumb}
+mkdir -p "$out"
+rm -f "$out"/*.log "$out"/reset.vvp "$out"/rpk_top_gls.v
+status=0
+
+# NETLIST
+# The flat netlist of make synth, built here when it is missing.
+netlist=$build/synth/netlist.v
+if [ ! -f "$netlist" ]; then
+  (cd "$root" && bash syn/synth.sh rtl/rpk.f "$build/synth") > "$out/synth.log" 2>&1 || true
+fi
+if [ ! -f "$netlist" ]; then
+  echo "gls: no netlist from make synth, see $out/synth.log"
+  echo "RESULT FAIL gls_netlist"
+  exit 1
+fi
+macros="$gls_dir/fakeram_256x64.v $gls_dir/fakeregfile_64x64.v"
+
+# RESET IN ICARUS
+# Platform cell models, every flop starting from X.
+rtl_cells=$(ls "$cells"/*RVT*.v)
+if iverilog -g2012 -o "$out/reset.vvp" -s rpk_reset_tb "$gls_dir/rpk_reset_tb.sv" "$netlist" \
+    $rtl_cells "$cells/empty.v" $macros > "$out/reset_build.log" 2>&1 \
+    && vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1; then
+  grep -E "^(ERROR|RESULT)" "$out/reset.log"
+  grep -q "^RESULT PASS gls_reset" "$out/reset.log" || status=1
+else
+  tail -20 "$out/reset_build.log" "$out/reset.log" 2> /dev/null
+  echo "RESULT FAIL gls_reset"
+  status=1
+fi
+
+# NETLIST FOR VERILATOR
+# Yosys turns every cell into its Liberty function. The clock gate has only a
+# statetable, and the macros no function, so they stay as instances of
+# their own models.
+read_libs=""
+for lib in "$build"/synth/lib/*.lib; do
+  read_libs="$read_libs read_liberty -ignore_miss_func $lib;"
+done
+if ! yosys -q -l "$out/flatten.log" -p "
+    read_verilog -lib $gls_dir/ICGx1_ASAP7_75t_R.v $macros;
+    $read_libs
+    read_verilog $netlist;
+    hierarchy -check -top rpk_top;
+    flatten;
+    opt_clean;
+    write_verilog -noattr $out/rpk_top_gls.v" > "$out/flatten.out" 2>&1; then
+  tail -20 "$out/flatten.log"
+  echo "RESULT FAIL gls_flatten"
+  exit 1
+fi
+
+# TOP-LEVEL TESTBENCH ON THE NETLIST
+# The testbench leaves out its monitors of internal signals with RPK_GLS,
+# and the bound unit checkers are not compiled.
+bin=$out/tb/Vrpk_tb
+mkdir -p "$out/tb"
+if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -j "$jobs" --x-assign unique --x-initial unique -O2 --top-module rpk_tb \
+    -Mdir "$out/tb" -o Vrpk_tb --timescale 1ns/1ps -DRPK_GLS \
+    -Idv/tb -Idv/tests -Idv/model rtl/pkg/rpk_pkg.sv "$out/rpk_top_gls.v" \
+    "$gls_dir/ICGx1_ASAP7_75t_R.v" $macros -f dv/dv.f "$root/dv/model/rpk_bn_dpi.c" \
+    -LDFLAGS -lcrypto) > "$out/tb_build.log" 2>&1; then
+  tail -30 "$out/tb_build.log"
+  echo "RESULT FAIL gls_tb_build"
+  exit 1
+fi
+
+run_test() {
+  local name=$1 bits=$2 seed=$3
+  local log=$out/${name}_b${bits}_s${seed}.log
+  if (cd "$root" && "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +T="$name" \
+      +BITS="$bits" +SEED="$seed") > "$log" 2>&1 \
+      && grep -q "^TEST $name SEED=$seed PASS" "$log"; then
+    echo "RESULT PASS gls_${name}"
+  else
+    grep -m5 -E "ERROR|FAIL|%Error" "$log" | sed 's/^/    /'
+    echo "RESULT FAIL gls_${name}"
+    status=1
+  fi
+}
+
+run_test doc_example 0 1
+run_test rsa_crt_priv 128 201
+exit $status
