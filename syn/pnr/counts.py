@@ -9,16 +9,16 @@ UNITS = ["rpk_host", "rpk_dma", "rpk_spad", "rpk_mont_pair", "rpk_mont", "rpk_ex
 local = defaultdict(dict)
 module = None
 for line in open(sys.argv[1]):
-    header = re.match(r"^=== (\S+) ===", line)
+    header = re.match(r"^=== (.+) ===", line)
     if header:
         module = header.group(1).lstrip("\\")
-        if module == "design":
+        if module == "design hierarchy":
             module = None
         continue
     if module is None:
         continue
-    cell = re.match(r"^\s*(\d+)\s+(?:[\d.]+\s+)?(\S+)\s*$", line)
-    if cell and cell.group(2) != "cells":
+    cell = re.match(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$", line)
+    if cell and cell.group(2) not in ("wires", "ports", "cells", "submodules"):
         local[module][cell.group(2).lstrip("\\")] = int(cell.group(1))
 
 if not local:
