@@ -149,6 +149,202 @@ cone (Host interface and scheduler, Job lifecycle). The tightest input paths
 run from ``paddr`` to ``prdata`` and ``pslverr``, and the abort, which must
 reach the DMA in its own access phase.
 
+Layout
+------
+
+The engine is too large to route in one piece on the 24 GB build machine
+(60,000 ASAP7 cells take about 18 GB in detailed routing), so we lay it out
+unit by unit with the stock OpenROAD flow. Every unit is built from the same
+``syn/pnr/config.mk`` and ``syn/pnr/rpk_unit.sdc``, and ``RPK_UNIT`` names
+the module::
+
+   make pnr                  # every laid-out unit in turn
+   make pnr UNIT=rpk_dma     # one unit
+   make pnr UNIT=rpk_top     # hierarchical synthesis only, for the counts
+
+``syn/pnr/run.sh`` calls the flow's own Makefile with ``DESIGN_CONFIG`` and
+keeps its work, results, logs and reports under ``build/pnr`` (the flow's
+``WORK_HOME``), with the log of each unit in ``build/pnr/<unit>.log``. After
+each unit, ``syn/pnr/report.py`` reads the flow's reports and prints one
+``RESULT`` line per check.
+
+Flow settings
+~~~~~~~~~~~~~
+
+* ``SYNTH_HDL_FRONTEND = slang`` with ``--allow-toplevel-iface-ports``,
+  because every unit below the top has interface ports. The flow flattens
+  them into one pin per signal (``ctl.cmd_valid`` and so on).
+* ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE`` and ``RPK_ASAP7``
+  defined, so the wrappers instantiate ``fakeram_256x64``,
+  ``fakeregfile_64x64`` and the ``ICGx1_ASAP7_75t_R`` clock gate.
+* ``SYNTH_MEMORY_MAX_BITS = 45056``. The only array above the flow's
+  4,096-bit limit is the micro-program ROM of ``rpk_expseq`` (512 x 88),
+  whose words are constants, so it maps to gates.
+* ``CORNERS = WC BC``. Both Liberty lists include the macro libraries, and
+  the abstracts of laid-out blocks at their own corner.
+* ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for the two macros,
+  ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``.
+* ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1.
+* ``SKIP_INCREMENTAL_REPAIR = 1``, to avoid the DRT-9419 stop of detailed
+  routing that a far-missed clock can cause.
+* ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/corner_report.tcl`` on the
+  extracted layout. The stock final report takes the worst of both
+  corners, so setup at WC, hold at each corner and the unconstrained
+  endpoints are written to ``6_corners.rpt`` by this hook.
+
+Unit sizes
+~~~~~~~~~~
+
+The counts come from the flow's hierarchical synthesis of ``rpk_top``
+(``SYNTH_HIERARCHICAL = 1``, synthesis step only, ``make pnr UNIT=rpk_top``,
+printed by ``syn/pnr/counts.py``). Cells are standard cells without the
+macros. The flow keeps only modules above its minimum size of 1,000 gate
+equivalents, so the few glue cells of ``rpk_host`` and all of ``rpk_pwr``
+land in ``rpk_top``. The host row is the sum of its three submodules, and
+the power row is the unit's own synthesis in the layout flow. The flow's
+total is 230,840 cells, against 209,132 from ``make synth``, which flattens
+the design and maps it with its own ``abc`` script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Layout
+   * - ``rpk_mont_pair`` with both multipliers
+     - 162,395
+     - 10,402
+     - 9
+     - split, see below
+   * - ``rpk_mont`` (one instance)
+     - 78,399
+     - 4,922
+     - 2
+     - split, see below
+   * - ``rpk_mont_mul64`` (one of four)
+     - 26,465
+     - 1,044
+     - 0
+     - whole
+   * - ``rpk_addinv``
+     - 23,612
+     - 2,131
+     - 6
+     - whole
+   * - ``rpk_dma``
+     - 15,613
+     - 2,997
+     - 0
+     - whole
+   * - ``rpk_host``
+     - 13,752
+     - 2,132
+     - 0
+     - whole
+   * - ``rpk_expseq``
+     - 10,619
+     - 1,031
+     - 0
+     - whole
+   * - ``rpk_spad``
+     - 4,686
+     - 305
+     - 16
+     - whole
+   * - ``rpk_pwr``
+     - 155
+     - 26
+     - 0
+     - whole
+
+Two units are above the limit and are split at their own module
+boundaries, with no parameter reduced:
+
+* ``rpk_mont`` is laid out with its two ``rpk_mont_mul64`` instances as
+  macros from the abstract of the ``rpk_mont_mul64`` layout. What is left
+  is about 25,500 cells (the FIOS datapath, the quotient multiplier
+  ``rpk_mont_mul_lo`` and control) and the two ``fakeregfile_64x64``.
+* ``rpk_mont_pair`` is laid out with both ``rpk_mont`` instances as macros
+  from the abstract of the ``rpk_mont`` layout, which leaves the operand
+  file, the pair control (5,542 cells) and five ``fakeregfile_64x64``.
+  ``mont1`` differs from ``mont0`` only in its ``AFromQ`` parameter, which
+  selects the A operand from the Q stream instead of the P stream, and it
+  takes the abstract of ``mont0``.
+
+``run.sh`` lays the units out one at a time, largest first, with each
+block ahead of the unit that places it.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/pnr/rpk_unit.sdc`` serves every unit. ``clk`` is 2,500 ps. The two
+gated clocks of ``rpk_mont_pair`` (``mont_clk``) come from the same root and
+are further sources of the same clock. A 50 ps setup uncertainty stays on
+after clock tree synthesis as jitter margin.
+
+Every port of a unit faces a register of a neighbouring unit or of the SoC,
+so every input and output, ``rst_n`` included, takes the same rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value
+   * - input and output, ``-max``
+     - 30 percent of the period (750 ps)
+   * - input, ``-min``
+     - 2 percent of the period (50 ps)
+   * - output, ``-min``
+     - minus 2 percent of the period (-50 ps)
+
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. On the
+gated clock outputs of ``rpk_pwr`` the output delay bounds the insertion
+delay through the clock gates, which the level above has to balance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - false path from ``qreqn``
+     - The Q-Channel request is asynchronous and is read only through
+       ``rpk_sync``.
+   * - ``test_en`` held at 0
+     - Scan test mode is not timed. ``test_en`` only changes with the
+       functional clock stopped.
+
+The false path from ``rst_n`` of ``syn/rpk.sdc`` is not used here. Layout
+builds the reset buffer tree, so ``rst_n`` is timed like any other input.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RESULT`` line
+     - Fails when
+   * - ``pnr_<unit>_finish``
+     - the flow wrote no final metrics
+   * - ``pnr_<unit>_routed``
+     - detailed routing did not end with every net routed
+   * - ``pnr_<unit>_drc``
+     - the router reports any DRC violation, or no count
+   * - ``pnr_<unit>_corner_report``
+     - a section of ``6_corners.rpt`` is missing or a line is not parsed
+   * - ``pnr_<unit>_setup_wc``
+     - any setup slack at WC is negative
+   * - ``pnr_<unit>_hold_bc``, ``pnr_<unit>_hold_wc``
+     - any hold slack at BC or at WC is negative
+   * - ``pnr_<unit>_unconstrained``
+     - OpenSTA lists an unconstrained endpoint other than the ``qreqn``
+       synchronizer
+
+A failing path is fixed in the RTL, not by a slower clock or a new
+exception.
+
 Limits
 ------
 
