@@ -345,6 +345,45 @@ Checks
 A failing path is fixed in the RTL, not by a slower clock or a new
 exception.
 
+Gate-level checks
+-----------------
+
+``make gls`` runs on the flat netlist of ``make synth`` (built first when it
+is missing), with the macros replaced by our own models in ``syn/gls/``.
+They are written from the pin lists of the platform's LEF and Liberty
+files, with a clocked read like the flops of the Liberty timing. A write
+leaves the output of ``fakeram_256x64`` unchanged, as in the wrapper's
+behavioral model, and a read of the ``fakeregfile_64x64`` word written on
+the same edge returns the old word.
+
+* The reset check runs the netlist in Icarus with the platform's RVT cell
+  models and ``empty.v``. Every flop starts from X. ``rst_n`` is held low
+  for 16 cycles, the length the top-level testbench uses, because the
+  interface note gives no minimum. In the last reset cycle every control
+  output must be known and at the value the interface note gives for
+  reset: ``pready``, ``pslverr``, every AXI valid and ready, ``km_req``,
+  ``km_ready``, ``trng_ready``, ``qacceptn``, ``qdeny`` and ``irq`` low,
+  and ``qactive`` high, because the reset sweep has not run and the block
+  is not quiet. In the first cycle after reset they must still be known.
+  A single X fails the check (``gls_reset``).
+* For Verilator, Yosys reads the cell libraries with
+  ``read_liberty -ignore_miss_func``, flattens the netlist into the cell
+  functions and writes it out. The clock gate has only a Liberty
+  statetable, so it keeps its own small model, ``ICGx1_ASAP7_75t_R.v``,
+  because the platform's model is built on a UDP table that Verilator does
+  not read. The top-level testbench is built on that netlist with
+  ``RPK_GLS`` defined, ``--x-initial unique`` and ``--x-assign unique``, and
+  runs with ``+verilator+rand+reset+2``. It runs ``doc_example``
+  (``gls_doc_example``) and ``rsa_crt_priv`` at 128 bits, seed 201
+  (``gls_rsa_crt_priv``).
+
+With ``RPK_GLS`` the testbench leaves out the toggle and clear monitors,
+which read signals inside the design, and does not build the power tests,
+which read the gated clocks and the sweep state. The bound unit checkers
+are not compiled. The key scoreboard watches only ports and stays in. The
+key tests read the vault through the four macro models of each bank. The
+normal build is unchanged.
+
 Limits
 ------
 
