@@ -9,7 +9,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
 
 # Largest first, each block ahead of the unit that places it as a macro.
-units="rpk_mont_mul64 rpk_mont rpk_mont_pair rpk_expseq rpk_dma rpk_addinv rpk_host rpk_spad rpk_pwr"
+units="rpk_mont_mul64 rpk_mont rpk_mont_pair rpk_addinv rpk_dma rpk_host rpk_expseq rpk_spad rpk_pwr"
 
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
@@ -19,7 +19,7 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$pnr_dir/config.mk" WORK_HOME
 # HIERARCHICAL COUNTS
 # rpk_top is taken only through synthesis, with its hierarchy kept.
 if [ "$unit" = rpk_top ]; then
-  "${flow[@]}" RPK_UNIT=rpk_top SYNTH_HIERARCHICAL=1 synth
+  "${flow[@]}" RPK_UNIT=rpk_top SYNTH_HIERARCHICAL=1 NUM_CORES=4 synth
   python3 "$pnr_dir/counts.py" "$work/reports/asap7/rpk_top/base/synth_stat.txt"
   exit
 fi
