@@ -42,7 +42,10 @@ RPK_BLOCKS_rpk_mont = rpk_mont_mul64
 RPK_BLOCKS_rpk_mont_pair = rpk_mont
 RPK_BLOCKS = $(RPK_BLOCKS_$(RPK_UNIT))
 ifneq ($(RPK_BLOCKS),)
-  export SYNTH_BLACKBOXES = $(RPK_BLOCKS)
+  # A block's own source is left out, so the instances bind to the cell of
+  # its Liberty abstract. Blackboxing it in slang would keep its local
+  # parameters on the instances, which the abstract does not have.
+  export VERILOG_FILES := $(filter-out $(foreach block,$(RPK_BLOCKS),%/$(block).sv),$(VERILOG_FILES))
   export ADDITIONAL_LEFS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block).lef)
   export ADDITIONAL_LIBS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_WC.lib)
   RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
