@@ -345,6 +345,49 @@ Checks
 A failing path is fixed in the RTL, not by a slower clock or a new
 exception.
 
+Layout results
+~~~~~~~~~~~~~~
+
+Each row is one run of ``make pnr UNIT=<unit>``. Cells are the standard
+cells of the final layout (buffers, clock tree and tap cells included,
+fillers not). Slacks are from ``6_corners.rpt``, and run time and peak
+memory (largest process) from ``/usr/bin/time`` around the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout
+     - Cells
+     - Macros
+     - Core area (um^2)
+     - Utilization
+     - Setup WNS / TNS at WC (ps)
+     - Worst hold at BC / WC (ps)
+     - DRC
+     - Unrouted nets
+     - Run time
+     - Peak memory
+   * - ``rpk_mont_mul64``
+     - whole
+     - 27,312
+     - 0
+     - 8,304
+     - 41.0 %
+     - +215.3 / 0
+     - +28.5 / +62.5
+     - 0
+     - 0
+     - 1 h 22 min
+     - 9,000 MiB
+
+``rpk_mont_mul64`` passes every check. The other units have not been laid
+out yet. The ``rpk_mont`` layout, which places two ``rpk_mont_mul64``
+abstracts, was started after it. ``rpk_mont_pair``, ``rpk_addinv``,
+``rpk_dma``, ``rpk_host``, ``rpk_expseq``, ``rpk_spad`` and ``rpk_pwr``
+have no layout figures. Each of them takes ``make pnr UNIT=<unit>``, and
+the pair needs the ``rpk_mont`` abstract first.
+
 Gate-level checks
 -----------------
 
