@@ -427,6 +427,11 @@ are not compiled. The key scoreboard watches only ports and stays in. The
 key tests read the vault through the four macro models of each bank. The
 normal build is unchanged.
 
+The reset check passes (``make gls``, ``gls_reset``). The Verilator build
+of the testbench on the flattened netlist needs about 7 GB in the
+Verilator front end alone, and ``gls_doc_example`` and
+``gls_rsa_crt_priv`` have no result yet.
+
 Limits
 ------
 
@@ -434,5 +439,8 @@ Limits
   tree synthesis in the layout flow.
 * Wires have no load model before placement, so slack is optimistic on long
   nets, most of all around the SRAM macros.
+* Each unit is timed alone, with 30 percent of the period given to the far
+  side of every port. Paths between units are not timed together, because
+  there is no layout of the top level.
 * The fake macros carry their own flat timing (218 ps clock to output,
   50 ps setup), which is not a model of a real memory compiler.
