@@ -381,12 +381,21 @@ memory (largest process) from ``/usr/bin/time`` around the flow.
      - 1 h 22 min
      - 9,000 MiB
 
-``rpk_mont_mul64`` passes every check. The other units have not been laid
-out yet. The ``rpk_mont`` layout, which places two ``rpk_mont_mul64``
-abstracts, was started after it. ``rpk_mont_pair``, ``rpk_addinv``,
-``rpk_dma``, ``rpk_host``, ``rpk_expseq``, ``rpk_spad`` and ``rpk_pwr``
-have no layout figures. Each of them takes ``make pnr UNIT=<unit>``, and
-the pair needs the ``rpk_mont`` abstract first.
+``rpk_mont_mul64`` passes every check. ``rpk_mont``, with two
+``rpk_mont_mul64`` abstracts as macros, synthesized to 24,768 cells and
+stopped in the power grid step of the floorplan (``make pnr UNIT=rpk_mont``,
+``[ERROR PDN-0006] VSS on M6 is blocked by obstructions on M7 for
+u_mul_ab``). The multiplier was laid out with the flat power grid and
+routing up to M7, so its abstract blocks every layer the parent's grid
+needs. A block that is placed as a macro must be laid out with the
+platform's block grid (``BLOCK_grid_strategy.tcl``) and routing held
+below the parent's straps, and its parent needs the matching
+``BLOCKS_grid_strategy.tcl``. ``rpk_mont`` is both, so it needs a grid of
+its own. Until then neither ``rpk_mont`` nor ``rpk_mont_pair`` has a
+layout.
+
+``rpk_addinv`` was started next. ``rpk_dma``, ``rpk_host``,
+``rpk_expseq``, ``rpk_spad`` and ``rpk_pwr`` have no layout figures yet.
 
 Gate-level checks
 -----------------
