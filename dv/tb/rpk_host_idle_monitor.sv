@@ -114,6 +114,7 @@ module rpk_host_idle_monitor #(
 
 endmodule
 
+`ifndef RPK_GLS
 // REGISTER LISTS
 // Every flop of each unit, the synchronizer of qreqn included.
 `define RPK_IDLE_SCHED_FLOPS {u_host.u_sched.state_q, u_host.u_sched.last_ring_q, \
@@ -173,3 +174,4 @@ bind rpk_top rpk_host_idle_monitor #(
 `undef RPK_IDLE_REGS_FLOPS
 `undef RPK_IDLE_DECODE_FLOPS
 `undef RPK_IDLE_PWR_FLOPS
+`endif
