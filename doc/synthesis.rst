@@ -404,9 +404,9 @@ Gate-level checks
 is missing), with the macros replaced by our own models in ``syn/gls/``.
 They are written from the pin lists of the platform's LEF and Liberty
 files, with a clocked read like the flops of the Liberty timing. A write
-leaves the output of ``fakeram_256x64`` unchanged, as in the wrapper's
-behavioral model, and a read of the ``fakeregfile_64x64`` word written on
-the same edge returns the old word.
+to ``fakeram_256x64`` also puts the row's old contents on its output, as in
+the platform's model and the wrapper's behavioral model, and a read of the
+``fakeregfile_64x64`` word written on the same edge returns the old word.
 
 * The reset check runs the netlist in Icarus with the platform's RVT cell
   models and ``empty.v``. Every flop starts from X. ``rst_n`` is held low

@@ -11,11 +11,12 @@ module fakeram_256x64 (
   reg [63:0] mem[0:255];
   reg [63:0] read_q;
 
-  // A write leaves the output as it was, like the wrapper's behavioral model.
+  // A write also puts the row's old contents on the output, like the
+  // platform's model and the wrapper's behavioral model.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;
-      else read_q <= mem[addr_in];
+      read_q <= mem[addr_in];
     end
   end
 
