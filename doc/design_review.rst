@@ -8,7 +8,7 @@ of the plan against the requirements added the cases R14 to R19, and a
 code review of the landed public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
 they changed a rule. A code review of the secret path and of power control
-added R24 to R29. Every finding is listed below with its failing case, its
+added R24 to R29, and the ring proof of the formal checks found R30. Every finding is listed below with its failing case, its
 severity, the fix now in the design or the specification, and the test or run
 that covers it.
 
@@ -291,3 +291,14 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - low
      - Runs at 3,072 and 4,096 bits were added.
      - ``modexp_sec_slot`` at 3,072 and 4,096 bits.
+   * - R30
+     - An abort that lands in the cycle in which the scheduler sees the last
+       sweep of a job end starts a unit clear, but the job moves on to its
+       record in the same cycle. The record is written while that clear
+       still runs, and the abort stays raised after the record.
+     - medium
+     - The scheduler leaves the sweep wait only when no abort arrives in
+       that cycle, so the record waits for the clear as for any other
+       abort.
+     - ``formal_ring_prove`` (``make formal``), and the ring-order checker
+       in every top-level test.
