@@ -8,9 +8,9 @@ of the plan against the requirements added the cases R14 to R19, and a
 code review of the landed public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
 they changed a rule. A code review of the secret path and of power control
-added R24 to R29, and the ring proof of the formal checks found R30. Every finding is listed below with its failing case, its
-severity, the fix now in the design or the specification, and the test or run
-that covers it.
+added R24 to R29, and the ring proof of ``make formal`` found R30. Every
+finding is listed below with its failing case, its severity, the fix now in
+the design or the specification, and the test or run that covers it.
 
 Tests are named as in the test plan (``make sim T=<name>``).
 
