@@ -631,7 +631,9 @@ Formal proofs
 ``build/formal``, up to ``nproc`` at a time, and prints one ``RESULT`` line
 per task (``formal_<file>_<task>``). A task passes only when sby reports
 ``PASS``. ``UNKNOWN``, ``FAIL``, ``ERROR``, a missing engine or status, and
-the wall-clock limit (``FORMAL_TIMEOUT``, 900 s a task) all fail it.
+the wall-clock limit (``FORMAL_TIMEOUT``, 900 s a task, raised to 1,800 s
+by ``.ci/run`` because formal shares the cores with coverage there) all fail
+it.
 
 Ring order
 ~~~~~~~~~~
