@@ -51,6 +51,20 @@ ifneq ($(RPK_BLOCKS),)
   RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
 endif
 
+# POWER GRID
+# A unit laid out as a block routes up to M5 under the platform's block grid
+# (pins and ring on M4 and M5), so the parent's grid on M5 and M6 reaches it
+# over the block; a unit that places blocks takes the platform's grid for
+# parents of blocks. rpk_mont is a parent here; as a block of the pair it
+# would need the block grid too, which the pair's layout has not yet settled.
+RPK_AS_BLOCK = rpk_mont_mul64
+ifneq ($(filter $(RPK_UNIT),$(RPK_AS_BLOCK)),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+else ifneq ($(RPK_BLOCKS),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
