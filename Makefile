@@ -19,8 +19,12 @@ DV_SRC := $(shell grep -hv '^[-+]' $(DV_F) $(CHK_F)) $(wildcard dv/tests/*.svh)
 # COVERAGE=1 adds line, branch and cover-point counters to the testbench build.
 COVERAGE ?=
 COVERAGE_FLAGS := --coverage-line --coverage-user
+# The model's per-cycle code is compiled with -O2 rather than Verilator's
+# -Os: the build takes about three times as long, and the long secret-path
+# tests use about a sixth less CPU time.
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 $(if $(COVERAGE),$(COVERAGE_FLAGS))
+	--x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O2 \
+	$(if $(COVERAGE),$(COVERAGE_FLAGS))
 TB_BIN := $(BUILD)/tb/Vrpk_tb
 TB_DPI := dv/model/rpk_bn_dpi.c
 
