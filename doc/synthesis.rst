@@ -185,6 +185,13 @@ Flow settings
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for the two macros,
   ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``.
 * ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1.
+* A unit that is placed as a macro in its parent (``rpk_mont_mul64``) is
+  laid out with the platform's block power grid
+  (``BLOCK_grid_strategy.tcl``: pins and ring on M4 and M5) and routes no
+  higher than M5, so that the parent's straps on M5 and M6 pass over it. A
+  unit that places blocks (``rpk_mont``) takes the platform's grid for
+  parents of blocks (``BLOCKS_grid_strategy.tcl``), which connects each
+  block's M5 grid to its own M6 straps.
 * ``SKIP_INCREMENTAL_REPAIR = 1``, to avoid the DRT-9419 stop of detailed
   routing that a far-missed clock can cause.
 * ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/corner_report.tcl`` on the
@@ -295,9 +302,18 @@ so every input and output, ``rst_n`` included, takes the same rule:
    * - input and output, ``-max``
      - 30 percent of the period (750 ps)
    * - input, ``-min``
-     - 2 percent of the period (50 ps)
+     - 6 percent of the period (150 ps)
    * - output, ``-min``
-     - minus 2 percent of the period (-50 ps)
+     - minus 6 percent of the period (-150 ps)
+
+The minimum delays stand for the clock tree of the far side. Its register
+is clocked at the end of a tree like the unit's own, whose insertion delay
+the propagated clock of a unit layout does not include on the far side:
+214 to 245 ps at WC in the ``rpk_mont_mul64`` layout, and about 150 ps at
+BC. With 2 percent (50 ps), the first ``rpk_mont`` run found 1,776 input
+endpoints 115 ps short of hold at BC after clock tree synthesis, a far side
+with no clock tree, and stopped at the resizer's buffer limit. The same
+6 percent apply to every unit.
 
 Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. On the
 gated clock outputs of ``rpk_pwr`` the output delay bounds the insertion

@@ -10,10 +10,14 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # BOUNDARY
 # Every unit port faces a register of a neighbouring unit or of the SoC.
-# The far side is given 30 percent of the period for setup, and 2 percent
-# is the least it holds data after the edge.
+# The far side is given 30 percent of the period for setup. Its register
+# sits at the end of a clock tree like this unit's own, which a propagated
+# clock here does not show, so the least time it launches data after the
+# edge, and the least time it still needs data after the edge, is that
+# tree's insertion delay at the fast corner with its clock-to-output or
+# hold time: 6 percent of the period.
 set max_fraction 0.30
-set min_fraction 0.02
+set min_fraction 0.06
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
