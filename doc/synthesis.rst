@@ -309,8 +309,8 @@ so every input and output, ``rst_n`` included, takes the same rule:
 The minimum delays stand for the clock tree of the far side. Its register
 is clocked at the end of a tree like the unit's own, whose insertion delay
 the propagated clock of a unit layout does not include on the far side:
-214 to 245 ps at WC in the ``rpk_mont_mul64`` layout, and about 150 ps at
-BC. With 2 percent (50 ps), the first ``rpk_mont`` run found 1,776 input
+214 to 245 ps at WC in the ``rpk_mont_mul64`` layout, and less at BC.
+With 2 percent (50 ps), the first ``rpk_mont`` run found 1,776 input
 endpoints 115 ps short of hold at BC after clock tree synthesis, a far side
 with no clock tree, and stopped at the resizer's buffer limit. The same
 6 percent apply to every unit.

@@ -90,28 +90,34 @@ record. One clock (400 MHz target on ASAP7), one synchronous reset.
 
 ## Running
 
-`.ci/run` installs its packages (libssl-dev and the Python cryptography
-package) and then runs `make lint`, `make test`, `make elab`,
-`make coverage`, `make formal` and `make mutants` side by side. The unit
-benches and the test list run once there, on the coverage build, and their
-results stand for `make test`. The run ends with the count of `RESULT PASS`
-and `RESULT FAIL` lines, and a target that exits with an error but prints
-no `RESULT FAIL` line counts as one failure.
+`.ci/run` installs its packages (libssl-dev, ccache and the Python
+cryptography package) and then runs the six checks: `make lint`, `make elab`
+and `make formal` one after the other, beside `make coverage`, and then
+`make mutants`. `make test` is not run on its own there: `make coverage`
+runs the same unit benches and the same test list on the coverage build,
+and its `RESULT` lines of those stand for `make test`. The run ends with the
+wall time, the core count and the count of `RESULT PASS` and `RESULT FAIL`
+lines. A target that exits with an error but prints no `RESULT FAIL` line
+counts as one failure.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/rpk.f`. Waivers with their reasons are in `rtl/rpk.vlt`. |
-| `make test` | Every unit testbench, then every line of `dv/tests/test_list.txt` on the top-level testbench. |
+| `make test` | Every unit testbench, then every line of `dv/tests/test_list.txt` on the top-level testbench, `nproc` tests at a time, longest first. The last step compares the cycle counts of all `constant_time` shards of each opcode and size. |
 | `make sim T=doc_example` | One test, with a pass/fail line per job. `BITS=` and `SEED=` select the size and seed. |
 | `make cycles` | Product times, job cycles and product counts next to the targets. |
-| `make coverage` | Line, branch and cover-point coverage of `rtl/` over the unit benches and the test list, at least 90 % of lines and of branches. Exclusions with their reasons are in `dv/coverage_exclusions.txt`. |
+| `make coverage` | Line, branch and cover-point coverage of `rtl/` over the unit benches and the test list, at least 90 % of lines and of branches, and every cover point of `dv/cover_points.txt` hit. Exclusions with their reasons are in `dv/coverage_exclusions.txt`. |
 | `make elab` | Yosys elaboration, looking for latches, loops, undriven and multiply driven nets. |
-| `make mutants` | The drawn RTL mutants (deliberate test bugs) against their tests. |
-| `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. |
+| `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. `FORMAL_TIMEOUT` (seconds, default 900) bounds each task. |
+| `make mutants` | The drawn RTL mutants (deliberate test bugs) of `dv/mutants/table.tsv` against their tests, each on its own copy of the tree. With ccache installed the copies of one bench share their compiled objects. |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz. Needs `FLOW_HOME`. |
+| `make pnr`, `make pnr UNIT=<module>` | Layout of every unit, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check. Needs `FLOW_HOME`. Not part of CI. |
+| `make gls` | The gate-level reset check in Icarus and the gate-level top-level tests in Verilator, on the netlist of `make synth`. Not part of CI. |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, Python 3 with
-the cryptography package, and OpenSSL's libcrypto for the reference model.
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the
+abc, btor and smtbmc engines and Yices, eqy, OpenSTA, Icarus Verilog (gate level),
+the OpenROAD flow (layout), Python 3 with the cryptography package, and
+OpenSSL's libcrypto for the reference model.
 
 ## Measured results
 
@@ -130,6 +136,19 @@ the cryptography package, and OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
+Verification results:
+
+| Item | Target | Measured | Measured by |
+|---|---|---|---|
+| Line coverage of `rtl/` | at least 90 % | 99.6 % (2,414 of 2,424), 7 exclusions with reasons | `make coverage` |
+| Branch coverage of `rtl/` | at least 90 % | 98.7 % (1,027 of 1,041) | `make coverage` |
+| Cover points of `dv/cover_points.txt` | each hit | 143 of 143 | `make coverage` |
+| Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`); the two address properties bounded at depth 24 | `make formal` |
+| Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
+| Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
+| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | @@CIFIG@@ | `.ci/run` |
+@@LAYOUTROWS@@
+
 Job cycles from `make cycles` (random memory latency, seed 1, the largest
 record count of each size, from the descriptor fetch request to the record's
 AW):
@@ -143,10 +162,10 @@ Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
 corner, 400 MHz, before placement, setup only, ideal clock). The run was made
 on this build before its last two changes to the host's job sequencing (a
 unit clear after a failed operand load, and a record held until that clear
-ends) and before the fixes R24 to R26 of the design review (a cycle counter
-that stops between jobs, scrub reads of the working banks and a
-`trng_ready` masked in the timeout cycle). These add a few gates of
-control logic and were not resynthesized:
+ends) and before the fixes R24 to R26 and R30 of the design review (a cycle
+counter that stops between jobs, scrub reads of the working banks, a
+`trng_ready` masked in the timeout cycle and a sweep wait that an abort
+holds). These add a few gates of control logic and were not resynthesized:
 
 | Item | Value |
 |---|---|
@@ -171,19 +190,63 @@ Each line is a missing feature, a missed or unmeasured target, or a known
 weakness. A failing test that is listed as a known issue carries
 `known=<reason>` in `dv/tests/test_list.txt`.
 
+### Implementation
+
+@@LAYOUT@@
+- The gate-level tests `gls_doc_example` and `gls_rsa_crt_priv` of
+  `make gls` have no result: the Verilator build of the testbench on the
+  flattened netlist needs about 7 GB in its front end alone and was not
+  run to the end. The reset check `gls_reset` passed on a netlist made
+  before the fixes R24 to R26 and R30 of the design review, and was not
+  rerun.
+- The figures of `make synth` above predate the last host changes and the
+  fixes R24 to R26 and R30 of the design review, which add a few gates of
+  control logic. They are from synthesis only, before placement, at the
+  slow corner, setup only, with ideal clocks. Some register arrays inside
+  the units are mapped to flops rather than register-file macros.
+- Each laid-out unit is timed alone, with 30 percent of the period given
+  to the far side of every port. Paths between units are not timed
+  together, because there is no layout of the top level.
+- The layout plan for the pair places the abstract of `mont0` for `mont1`
+  as well, although `mont1` differs in its `AFromQ` parameter.
+
+### Verification
+
+@@CITIME@@
 - The ring-order proof of `make formal` covers rings of 4 and 8 entries
-  with bases aligned to 64 KiB, and it proves that nothing is lost,
-  duplicated or reordered, not that a record is eventually written.
-- Timing is from synthesis only, before placement, at the slow corner,
-  setup only, with ideal clocks. Hold, the fast corner, `make pnr` and the
-  gate-level check have not been run. Some register arrays inside the units
-  are mapped to flops rather than register-file macros.
-- `.ci/run` takes about 25 minutes on the 8-core machine against the ten
-  it aims at: about 9.5 for `make test` and 13 for the 32 mutants. The
-  secret-path tests at 2,048 to 4,096 bits run 7 to 17 million cycles each,
-  and every mutant rebuilds its unit testbench.
+  with bases aligned to 64 KiB, with the host decode cut out, and it proves
+  that nothing is lost, duplicated or reordered, not that a record is
+  eventually written. Its two address properties are bounded at a depth
+  of 24 cycles, which reaches indices 0 to 3 only.
+- The scratchpad two-copy proof cuts each bank model to two rows, and no
+  proof reads the ASAP7 macro branch of `rpk_ram_sp`. That the APB side
+  has no path into the scratchpad was read in `rpk_top`, not proved. That
+  the sequencer hands the instruction's endpoint kinds to the mover
+  unchanged was read and is checked in simulation, not proved.
+- The host idle monitor counts value changes of a hand-written list of
+  host and power-control flops; a flop added later is not watched until it
+  is added to the list. It excuses two cycles after an APB write and five
+  after a `qreqn` change. Some host registers (`desc_addr_q`,
+  `record_addr_q`, `irq_q`) load in every cycle and hold their value when
+  idle, so they pass the monitor while their flops are clocked.
+- The scrub read of a zero row at the end of a working-half sweep is
+  skipped in a bank that a port access reaches first, so that bank's
+  output then holds the word of that access instead of zero. The clear
+  monitor checks every bank's read data at the record of a secret job.
+- The TRNG test accepts a timeout after T - 1 or T cycles of starvation.
+- The cross-shard constant-time comparison of `make test` compares the
+  shards that printed counts and fails on a missing count line, but a shard
+  taken out of the test list is not missed.
+- Verilator counts the arms of a `case` whose body is only a `return` as
+  branch points that are never hit in some functions; they count as misses
+  in the branch figure.
 - A key with a wrong dp is not run with `BLIND` and without `VERIFY`,
   whose result depends on the blinding factor.
+- The equivalence route of the mutant runner describes the scratchpad
+  without its key port, so a scratchpad row could not use it. No row does.
+
+### Behaviour
+
 - After an abort, the 64x64 product registers and the last stages of the
   multipliers' N-side pipeline keep words of the aborted product until the
   unit clear that follows. None of them reaches an output.
@@ -201,5 +264,3 @@ weakness. A failing test that is listed as a known issue carries
 - An abort that lands after the scheduler picked a job but before its
   descriptor was read still ends the job with an `ABORTED` record, so the
   descriptor counts as consumed without having been read.
-- The equivalence route of the mutant runner describes the scratchpad
-  without its key port, so a scratchpad row could not use it. No row does.
