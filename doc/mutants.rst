@@ -583,27 +583,17 @@ Limits
 ------
 
 - CI must run all six targets within 30 minutes on 8 cores and within 90
-  minutes on 2 cores. The earlier full runs of ``make mutants`` took 705 to
-  767 s on 8 cores with six copies at a time, when every copy built its
-  bench from scratch. A clean figure for the shared builds, on 8 cores and
-  on 2 cores (``taskset -c 0,1``), has not been measured yet. The machine
-  ran at a load average of 20 to 47 from other builds during every run, and
-  the 2-core run was stopped after its host and DMA reference builds ran
-  past the 1,800 s limit that then bounded builds as well as runs.
-- In the shared run the add/inv reference build took 1,190 s, while each
-  add/inv mutant took 105 to 261 s from its copy to its verdict, build
-  included. The ccache counts of the two calls were 198 hits and 98 misses
-  (host, DMA, add/inv, scratchpad, counted before the two scratchpad rows
-  ended) and 196 hits and 29 misses (the other benches, on a cache carried
-  over from a stopped run).
-- The host bench is the longest build. Its reference build took 1,848 s at
-  the load above, and each host mutant took 694 to 866 s from its copy to
-  its verdict, build included.
-- The sequencer bench runs longest. The two waived rows (m14 and m34) and
-  the reference run the whole bench, which took 1,737 s for each waived row
-  (build included) and 1,752 s for the reference in the shared run. The
-  call that held the sequencer, mont and power rows took 1,775 s on 8 jobs
-  with 19.5 minutes of user CPU time.
+  minutes on 2 cores. In the last full ``.ci/run`` measured on five cores
+  (``taskset -c 3-7``, with a layout on the other three), ``make mutants``
+  took 893 s with five jobs: 29 rows killed, m32 proved equivalent and the
+  two waived rows surviving. Each row took 5 to 192 s from its copy to its
+  verdict, build included, and ccache counted 360 hits and 163 misses. The
+  README gives the CI figures.
+- Earlier runs on a machine kept at a load average of 20 to 47 by other
+  builds took far longer: 705 to 767 s on 8 cores when every copy built its
+  bench from scratch, and up to 1,848 s for the host reference build alone.
+  The sequencer bench runs longest, and the two waived rows and its
+  reference run the whole bench.
 - No row names a part of its bench yet. Every killed row of the sequencer
   bench fails in a case file of the first stall pass, so a named part would
   save little.
