@@ -653,6 +653,10 @@ two-bit counts of fetches and records. Per job it keeps the ring, the index
 fetched, whether an abort hit before the commit point and whether the
 record was committed. A job is fetched in the first cycle its FETCH is
 presented and committed in the first cycle of the record's ``AWVALID``.
+The same module forms the index and alignment of the FETCH and RECORD
+addresses and tracks the decode rules given below. The formal properties
+and the simulation checker each hold one instance of it and share its port
+list, so both read exactly the same ghost state.
 
 .. list-table::
    :header-rows: 1

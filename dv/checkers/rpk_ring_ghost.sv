@@ -3,93 +3,61 @@ module rpk_ring_ghost
   import rpk_pkg::*;
   import rpk_host_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-
-    // APB4
-    input logic [ApbAw-1:0] paddr,
-    input logic             psel,
-    input logic             penable,
-    input logic             pwrite,
-    input logic [ApbDw-1:0] pwdata,
-    input logic             pslverr,
-    input logic             hold,
-
-    // DMA command port
-    input dma_cmd_t cmd,
-    input logic     cmd_valid,
-    input logic     cmd_ready,
-    input logic     dma_abort,
-    input logic     dma_done,
-    input logic     dma_err,
-    input logic     record_issued,
-
-    // sequencer and key port
-    input logic job_start,
-    input logic job_abort,
-    input logic job_done,
-    input logic key_start,
-    input logic key_done,
-
-    // ring of the job the host picked
-    input logic [RingW-1:0] job_ring,
-
-    // accepted register writes
-    output logic [NumRings-1:0] write_size,
-    output logic [NumRings-1:0] write_locked,  // a base or SIZE
-    output logic [NumRings-1:0] write_abort,
-
-    // ghost rings
-    output logic [NumRings-1:0][RingIdxW-1:0] mask,
-    output logic [NumRings-1:0][RingIdxW-1:0] prod_q,
-    output logic [NumRings-1:0][RingIdxW-1:0] cons_q,      // advanced by each record written
-    output logic [NumRings-1:0][RingIdxW-1:0] posted,      // posted and not yet recorded
-    output logic [NumRings-1:0]               enable_q,
-    output logic [NumRings-1:0]               ready_q,     // the spec's pick rule, last cycle
-    output logic [NumRings-1:0][         1:0] fetched_q,
-    output logic [NumRings-1:0][         1:0] recorded_q,
-    output logic                              hold_q,
-
-    // ghost job
-    output logic                fetch_new,      // first cycle a FETCH is presented
-    output logic                open_q,         // fetched, record response not back
-    output logic                open_now,
-    output logic [   RingW-1:0] ring_q,
-    output logic [   RingW-1:0] ring_now,
-    output logic [RingIdxW-1:0] index_q,
-    output logic                aborted_q,      // an abort hit before the commit point
-    output logic                early_abort_q,  // and before the descriptor arrived
-    output logic                committed_q,
-    output logic                committed_now,
-    output logic                desc_read_q,    // the FETCH's done has been seen
-
-    // DMA responses
-    output logic    [2:0] outstanding_q,
-    output logic          accept,
-    output logic          accept_q,
-    output logic          record_present,
-    output logic          record_accept,
-    output logic          record_out_q,     // RECORD accepted, its done not seen
-    output logic          record_seen_q,    // its AWVALID has been raised
-    output logic          record_abort_q,   // an abort reached it
-    output logic    [7:0] record_status_q,
-    output logic          record_issued_q,
-    output logic          dma_abort_q,
-    output logic          commit,           // first cycle of the record's AWVALID
-    output logic          record_end,       // the RECORD's done
-    output logic          record_written,   // and its AWVALID had been raised
-    output logic          job_run_q,
-    output logic          job_aborted_q,    // since its start
-    output logic          key_run_q,
-    output record_t       cmd_record
+    `include "rpk_ring_ports.svh"
 );
 
+  // STATE READ BY THE PROPERTIES
+  // The checker and the formal props read these through the instance name.
+  logic    [NumRings-1:0]               write_size;
+  logic    [NumRings-1:0]               write_locked;  // a base or SIZE
+  logic    [NumRings-1:0]               write_abort;
+  logic    [NumRings-1:0][RingIdxW-1:0] mask;
+  logic    [NumRings-1:0][RingIdxW-1:0] prod_q;
+  logic    [NumRings-1:0][RingIdxW-1:0] cons_q;  // advanced by each record written
+  logic    [NumRings-1:0][RingIdxW-1:0] posted;  // posted and not yet recorded
+  logic    [NumRings-1:0]               enable_q;
+  logic    [NumRings-1:0]               ready_q;  // the spec's pick rule, last cycle
+  logic    [NumRings-1:0][         1:0] fetched_q;
+  logic    [NumRings-1:0][         1:0] recorded_q;
+  logic                                 hold_q;
+
+  logic                                 fetch_new;  // first cycle a FETCH is presented
+  logic                                 open_q;  // fetched, record response not back
+  logic                                 open_now;
+  logic    [   RingW-1:0]               ring_q;
+  logic    [   RingW-1:0]               ring_now;
+  logic    [RingIdxW-1:0]               index_q;
+  logic                                 aborted_q;  // an abort hit before the commit point
+  logic                                 early_abort_q;  // and before the descriptor arrived
+  logic                                 committed_q;
+  logic                                 committed_now;
+  logic                                 desc_read_q;  // the FETCH's done has been seen
+
+  logic    [         2:0]               outstanding_q;
+  logic                                 accept;
+  logic                                 accept_q;
+  logic                                 record_present;
+  logic                                 record_accept;
+  logic                                 record_out_q;  // RECORD accepted, its done not seen
+  logic                                 record_seen_q;  // its AWVALID has been raised
+  logic                                 record_abort_q;  // an abort reached it
+  logic    [         7:0]               record_status_q;
+  logic                                 record_issued_q;
+  logic                                 dma_abort_q;
+  logic                                 commit;  // first cycle of the record's AWVALID
+  logic                                 record_end;  // the RECORD's done
+  logic                                 record_written;  // and its AWVALID had been raised
+  logic                                 job_run_q;
+  logic                                 job_aborted_q;  // since its start
+  logic                                 key_run_q;
+  record_t                              cmd_record;
+
   // APB WRITES
-  logic                write_ok;
-  logic [   RingW-1:0] write_ring;
-  logic [NumRings-1:0] write_ctrl;
-  logic [NumRings-1:0] write_prod;
-  logic [NumRings-1:0] stop_now;
+  logic                                 write_ok;
+  logic    [   RingW-1:0]               write_ring;
+  logic    [NumRings-1:0]               write_ctrl;
+  logic    [NumRings-1:0]               write_prod;
+  logic    [NumRings-1:0]               stop_now;
 
   assign write_ok   = rst_n && psel && penable && pwrite && !pslverr && (paddr[11:8] == RingPage);
   assign write_ring = paddr[7:6];
@@ -254,5 +222,41 @@ module rpk_ring_ghost
       else if (key_done) key_run_q <= 1'b0;
     end
   end
+
+  // FETCH AND RECORD FIELDS
+  logic [RingIdxW-1:0] fetch_index;
+  logic [RingIdxW-1:0] record_index;
+  logic                fetch_aligned;
+  logic                record_aligned;
+
+  assign fetch_index    = cmd.addr[6+:RingIdxW] - desc_base[job_ring][RingIdxW-1:0];
+  assign record_index   = cmd.addr[4+:RingIdxW] - cpl_base[ring_q][RingIdxW-1:0];
+  assign fetch_aligned  = cmd.addr[5:0] == '0;
+  assign record_aligned = cmd.addr[3:0] == '0;
+
+  // DECODE RULES
+  // Decode answers two cycles after its start, gives LOAD and STORE commands
+  // only and never ABORTED, and holds the job from one start to the next.
+  logic decode_kinds;
+  logic decode_held;
+  logic decode_start_q;
+  logic decode_start_q2;
+  job_t decode_job_q;
+
+  assign decode_held = decode_start_q || (decode_job == decode_job_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_start_q  <= 1'b0;
+      decode_start_q2 <= 1'b0;
+    end else begin
+      decode_start_q  <= decode_start;
+      decode_start_q2 <= decode_start_q;
+    end
+    decode_job_q <= decode_job;
+  end
+
+  assign decode_kinds = (load_cmd[LoadA].op == DMA_LOAD) && (load_cmd[LoadB].op == DMA_LOAD) &&
+      (load_cmd[LoadN].op == DMA_LOAD) && (store_cmd.op == DMA_STORE);
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/checkers
 dv/checkers/rpk_host_checker.sv
 dv/checkers/rpk_ring_ghost.sv
 dv/checkers/rpk_ring_order_checker.sv
