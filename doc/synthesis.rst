@@ -385,17 +385,17 @@ memory (largest process) from ``/usr/bin/time`` around the flow.
      - Run time
      - Peak memory
    * - ``rpk_mont_mul64``
-     - whole
-     - 27,312
+     - whole, as a block
+     - 27,231
      - 0
      - 8,304
-     - 41.0 %
-     - +215.3 / 0
-     - +28.5 / +62.5
+     - 40.9 %
+     - +297.9 / 0
+     - +13.6 / +59.7
      - 0
      - 0
-     - 1 h 22 min
-     - 9,000 MiB
+     - 34 min
+     - 8,177 MiB
 
 ``rpk_mont_mul64`` passes every check. ``rpk_mont``, with two
 ``rpk_mont_mul64`` abstracts as macros, synthesized to 24,768 cells and

@@ -146,8 +146,8 @@ Verification results:
 | Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`); the two address properties bounded at depth 24 | `make formal` |
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
-| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | @@CIFIG@@ | `.ci/run` |
-@@LAYOUTROWS@@
+| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 2,833 s (47 min) on 5 of the 8 cores (`taskset -c 3-7`, a layout on the other three); 2 cores not yet measured to the end | `.ci/run` |
+| Layout of `rpk_mont_mul64` at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +297.9 ps, hold +13.6 ps (BC) and +59.7 ps (WC), 0 DRC, 27,231 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 
 Job cycles from `make cycles` (random memory latency, seed 1, the largest
 record count of each size, from the descriptor fetch request to the record's
@@ -192,7 +192,12 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-@@LAYOUT@@
+- Layout (`make pnr`) has passing figures for `rpk_mont_mul64` only (see
+  the layout section of the synthesis note). `rpk_mont`, with the two
+  multipliers as blocks, has no finished layout: its first run stopped in
+  the power grid, its second at the resizer's buffer limit in clock tree
+  synthesis. `rpk_mont_pair`, `rpk_addinv`, `rpk_dma`, `rpk_host`,
+  `rpk_expseq`, `rpk_spad` and `rpk_pwr` have not been laid out.
 - The gate-level tests `gls_doc_example` and `gls_rsa_crt_priv` of
   `make gls` have no result: the Verilator build of the testbench on the
   flattened netlist needs about 7 GB in its front end alone and was not
@@ -212,7 +217,11 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Verification
 
-@@CITIME@@
+- `.ci/run` misses its time targets. It took 2,833 s (47 min) on five
+  cores against 30 minutes on eight, and no run on two cores has ended
+  within the 90 minutes set for two cores. `make coverage`, which holds
+  the test list, took 1,939 s of it on five cores. The secret-path tests at
+  3,072 and 4,096 bits run 4 to 9 minutes each on the coverage build.
 - The ring-order proof of `make formal` covers rings of 4 and 8 entries
   with bases aligned to 64 KiB, with the host decode cut out, and it proves
   that nothing is lost, duplicated or reordered, not that a record is
