@@ -396,21 +396,45 @@ memory (largest process) from ``/usr/bin/time`` around the flow.
      - 0
      - 34 min
      - 8,177 MiB
+   * - ``rpk_mont``
+     - two ``rpk_mont_mul64`` blocks
+     - 31,224
+     - 4
+     - 55,127
+     - 40.8 %
+     - +286.5 / 0
+     - +22.3 / +48.7
+     - 0
+     - 0
+     - 56 min
+     - 14,173 MiB
 
-``rpk_mont_mul64`` passes every check. ``rpk_mont``, with two
-``rpk_mont_mul64`` abstracts as macros, synthesized to 24,768 cells and
-stopped in the power grid step of the floorplan (``make pnr UNIT=rpk_mont``,
-``[ERROR PDN-0006] VSS on M6 is blocked by obstructions on M7 for
-u_mul_ab``). The multiplier was laid out with the flat power grid and
-routing up to M7, so its abstract blocks every layer the parent's grid
-needs. A block that is placed as a macro must be laid out with the
-platform's block grid (``BLOCK_grid_strategy.tcl``) and routing held
-below the parent's straps, and its parent needs the matching
-``BLOCKS_grid_strategy.tcl``. ``rpk_mont`` is both, so it needs a grid of
-its own. Until then neither ``rpk_mont`` nor ``rpk_mont_pair`` has a
-layout.
+``rpk_mont_mul64`` passes every check. ``rpk_mont`` routed every net with
+no DRC violation and meets setup and hold, but the flow stopped in its
+final report on the power grid check (``[ERROR PSM-0069] Check
+connectivity failed on VDD``): the VDD and VSS pins of its two
+``fakeregfile_64x64`` macros, on M4, were left unconnected. Its slacks in
+the table come from ``corner_report.tcl`` run by hand on the final database
+and its extracted parasitics, and its cell count from the flow's cell
+report without fillers, because the report step wrote no metrics. So its
+``finish`` and slack checks fail in ``make pnr``.
 
-``rpk_addinv`` was started next. ``rpk_dma``, ``rpk_host``,
+The cause is the platform's grid for parents of blocks, which connects
+every macro on M5 and M6. That reaches the M5 ring of a block but not the
+M4 pins of the SRAM macros. ``syn/pnr/pdn_parent.tcl`` now gives the blocks
+that grid and the SRAM macros the platform's M4 to M5 macro grid. In a
+floorplan of ``rpk_mont`` made with it, ``check_power_grid -floorplanning``
+finds every shape of VDD and VSS connected, macros included. The full
+layout has not been rerun with it.
+
+Earlier runs of ``rpk_mont`` found two other faults, both fixed. The first
+stopped in the power grid step (``[ERROR PDN-0006] VSS on M6 is blocked by
+obstructions on M7 for u_mul_ab``), because the multiplier had been laid
+out with the flat grid and routing up to M7. The second stopped in clock
+tree synthesis with 1,776 input endpoints short of hold, which led to the
+minimum boundary delay described under Constraints.
+
+``rpk_mont_pair``, ``rpk_addinv``, ``rpk_dma``, ``rpk_host``,
 ``rpk_expseq``, ``rpk_spad`` and ``rpk_pwr`` have no layout figures yet.
 
 Gate-level checks

@@ -54,15 +54,16 @@ endif
 # POWER GRID
 # A unit laid out as a block routes up to M5 under the platform's block grid
 # (pins and ring on M4 and M5), so the parent's grid on M5 and M6 reaches it
-# over the block; a unit that places blocks takes the platform's grid for
-# parents of blocks. rpk_mont is a parent here; as a block of the pair it
-# would need the block grid too, which the pair's layout has not yet settled.
+# over the block. A unit that places blocks takes pdn_parent.tcl, the
+# platform's grid for parents of blocks with a separate grid for the SRAM
+# macros. rpk_mont is a parent here; as a block of the pair it would need
+# the block grid too, which the pair's layout has not yet settled.
 RPK_AS_BLOCK = rpk_mont_mul64
 ifneq ($(filter $(RPK_UNIT),$(RPK_AS_BLOCK)),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
   export MAX_ROUTING_LAYER = M5
 else ifneq ($(RPK_BLOCKS),)
-  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export PDN_TCL = $(RPK_ROOT)/syn/pnr/pdn_parent.tcl
 endif
 
 # CORNERS

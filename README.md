@@ -192,11 +192,14 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-- Layout (`make pnr`) has passing figures for `rpk_mont_mul64` only (see
+- Layout (`make pnr`) passes every check for `rpk_mont_mul64` only (see
   the layout section of the synthesis note). `rpk_mont`, with the two
-  multipliers as blocks, has no finished layout: its first run stopped in
-  the power grid, its second at the resizer's buffer limit in clock tree
-  synthesis. `rpk_mont_pair`, `rpk_addinv`, `rpk_dma`, `rpk_host`,
+  multipliers as blocks, routed with no DRC violation, setup slack
+  +286.5 ps at WC and hold slack +22.3 ps (BC) and +48.7 ps (WC), but its
+  two `fakeregfile_64x64` macros were left off the power grid, so the
+  flow's final report failed. The grid file that fixes this connects every
+  shape in a floorplan of `rpk_mont`, but the full layout has not been
+  rerun. `rpk_mont_pair`, `rpk_addinv`, `rpk_dma`, `rpk_host`,
   `rpk_expseq`, `rpk_spad` and `rpk_pwr` have not been laid out.
 - The gate-level tests `gls_doc_example` and `gls_rsa_crt_priv` of
   `make gls` have no result: the Verilator build of the testbench on the
