@@ -583,12 +583,13 @@ Limits
 ------
 
 - CI must run all six targets within 30 minutes on 8 cores and within 90
-  minutes on 2 cores. In the last full ``.ci/run`` measured on five cores
-  (``taskset -c 3-7``, with a layout on the other three), ``make mutants``
-  took 893 s with five jobs: 29 rows killed, m32 proved equivalent and the
-  two waived rows surviving. Each row took 5 to 192 s from its copy to its
-  verdict, build included, and ccache counted 360 hits and 163 misses. The
-  README gives the CI figures.
+  minutes on 2 cores. In full runs of ``.ci/run`` on the same tree,
+  ``make mutants`` took 893 s with five jobs (``taskset -c 3-7``), 1,337 s
+  with three (``taskset -c 3-5``) and 2,068 s with two (``taskset -c 6,7``),
+  each time with 29 rows killed, m32 proved equivalent and the two waived
+  rows surviving. In the five-job run each row took 5 to 192 s from its
+  copy to its verdict, build included, and ccache counted 360 hits and 163
+  misses. The README gives the CI figures.
 - Earlier runs on a machine kept at a load average of 20 to 47 by other
   builds took far longer: 705 to 767 s on 8 cores when every copy built its
   bench from scratch, and up to 1,848 s for the host reference build alone.

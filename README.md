@@ -136,17 +136,17 @@ OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Verification results:
+Verification and layout figures:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
 | Line coverage of `rtl/` | at least 90 % | 99.6 % (2,414 of 2,424), 7 exclusions with reasons | `make coverage` |
 | Branch coverage of `rtl/` | at least 90 % | 98.7 % (1,027 of 1,041) | `make coverage` |
 | Cover points of `dv/cover_points.txt` | each hit | 143 of 143 | `make coverage` |
-| Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`); the two address properties bounded at depth 24 | `make formal` |
+| Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`), with the two address properties bounded at depth 24 | `make formal` |
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
-| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 2,833 s (47 min) on 5 of the 8 cores (`taskset -c 3-7`, a layout on the other three); 2 cores not yet measured to the end | `.ci/run` |
+| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,718 s (28.6 min) on 8 cores, 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`), both 367 passed and 0 failed | `.ci/run` |
 | Layout of `rpk_mont_mul64` at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +297.9 ps, hold +13.6 ps (BC) and +59.7 ps (WC), 0 DRC, 27,231 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 
 Job cycles from `make cycles` (random memory latency, seed 1, the largest
@@ -220,11 +220,12 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Verification
 
-- `.ci/run` misses its time targets. It took 2,833 s (47 min) on five
-  cores against 30 minutes on eight, and no run on two cores has ended
-  within the 90 minutes set for two cores. `make coverage`, which holds
-  the test list, took 1,939 s of it on five cores. The secret-path tests at
-  3,072 and 4,096 bits run 4 to 9 minutes each on the coverage build.
+- `.ci/run` misses its time target on two cores: 5,663 s (94.4 min) with
+  `taskset -c 6,7` against 90 minutes, while a layout ran on three other
+  cores. `make coverage`, which holds the test list and the unit benches,
+  took 3,595 s of it and `make mutants` 2,068 s. On eight cores the run
+  took 1,718 s (28.6 min). The secret-path tests at 3,072 and 4,096 bits
+  run 4 to 9 minutes each on the coverage build.
 - The ring-order proof of `make formal` covers rings of 4 and 8 entries
   with bases aligned to 64 KiB, with the host decode cut out, and it proves
   that nothing is lost, duplicated or reordered, not that a record is
