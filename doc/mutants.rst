@@ -584,10 +584,10 @@ Limits
 
 - CI must run all six targets within 30 minutes on 8 cores and within 90
   minutes on 2 cores. In full runs of ``.ci/run`` on the same tree,
-  ``make mutants`` took 893 s with five jobs (``taskset -c 3-7``), 1,337 s
-  with three (``taskset -c 3-5``) and 2,068 s with two (``taskset -c 6,7``),
-  each time with 29 rows killed, m32 proved equivalent and the two waived
-  rows surviving. In the five-job run each row took 5 to 192 s from its
+  ``make mutants`` took 737 s with eight jobs, 893 s with five
+  (``taskset -c 3-7``), 1,337 s with three (``taskset -c 3-5``) and
+  2,068 s with two (``taskset -c 6,7``), each time with 29 rows killed,
+  m32 proved equivalent and the two waived rows surviving. In the five-job run each row took 5 to 192 s from its
   copy to its verdict, build included, and ccache counted 360 hits and 163
   misses. The README gives the CI figures.
 - Earlier runs on a machine kept at a load average of 20 to 47 by other
