@@ -416,8 +416,9 @@ connectivity failed on VDD``): the VDD and VSS pins of its two
 ``fakeregfile_64x64`` macros, on M4, were left unconnected. Its slacks in
 the table come from ``corner_report.tcl`` run by hand on the final database
 and its extracted parasitics, and its cell count from the flow's cell
-report without fillers, because the report step wrote no metrics. So its
-``finish`` and slack checks fail in ``make pnr``.
+report without fillers, because the report step wrote no metrics. In the
+run of ``make pnr`` its ``finish``, ``corner_report`` and slack checks
+failed.
 
 The cause is the platform's grid for parents of blocks, which connects
 every macro on M5 and M6. That reaches the M5 ring of a block but not the

@@ -34,7 +34,13 @@ def load_json(path):
 # FLOW METRICS
 finish = load_json(logs / "6_report.json")
 route = load_json(logs / "5_2_route.json")
-result("finish", finish is not None, "" if finish else "no 6_report.json")
+# The final report writes its file before its power grid check, which can
+# still stop the flow, so the cell count it writes last must be there.
+if finish is None:
+    result("finish", False, "no 6_report.json")
+else:
+    complete = "finish__design__instance__count__stdcell" in finish
+    result("finish", complete, "" if complete else "final report stopped before its metrics")
 
 route_log = logs / "5_2_route.log"
 routed = (route_log.is_file() and (results / "5_2_route.odb").is_file()
