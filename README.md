@@ -200,7 +200,7 @@ weakness. A failing test that is listed as a known issue carries
   flow's final report failed. The grid file that fixes this connects every
   shape in a floorplan of `rpk_mont`, but the full layout has not been
   rerun. `rpk_mont_pair`, `rpk_addinv`, `rpk_dma`, `rpk_host`,
-  `rpk_expseq`, `rpk_spad` and `rpk_pwr` have not been laid out.
+  `rpk_expseq`, `rpk_spad` and `rpk_pwr` have no finished layout.
 - The gate-level tests `gls_doc_example` and `gls_rsa_crt_priv` of
   `make gls` have no result: the Verilator build of the testbench on the
   flattened netlist needs about 7 GB in its front end alone and was not
