@@ -20,8 +20,8 @@ DV_SRC := $(shell grep -hv '^[-+]' $(DV_F) $(CHK_F)) $(wildcard dv/tests/*.svh) 
 COVERAGE ?=
 COVERAGE_FLAGS := --coverage-line --coverage-user
 # The model's per-cycle code is compiled with -O2 rather than Verilator's
-# -Os: the build takes about three times as long, and the long secret-path
-# tests use about a sixth less CPU time.
+# -Os: the build takes about three times as long, and a 1,024-bit
+# MODEXP_SEC test on the coverage build took a sixth less CPU time.
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O2 \
 	$(if $(COVERAGE),$(COVERAGE_FLAGS))
