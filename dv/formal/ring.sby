@@ -43,6 +43,7 @@ cutpoint w:u_host.decode_valid w:u_host.decode_status w:u_host.decode_job w:u_ho
 ../../rtl/host/rpk_host_sched.sv
 ../../rtl/host/rpk_host.sv
 ../checkers/rpk_ring_ports.svh
+../checkers/rpk_ring_bind.svh
 ../checkers/rpk_ring_ghost.sv
 rpk_ring_props.sv
 rpk_ring_formal.sv
