@@ -42,7 +42,7 @@ if {[dict size $blocks] > 0} {
   add_pdn_connect -grid {block_grid} -layers {M5 M6}
 }
 if {[dict size $memories] > 0} {
-  define_pdn_grid -macro -cells [dict keys $memories] -halo {2.0 2.0 2.0 2.0} \
+  define_pdn_grid -macro -cells [dict keys $memories] -halo "$halo_x $halo_y $halo_x $halo_y" \
     -voltage_domains {CORE} -name {memory_grid}
   add_pdn_connect -grid {memory_grid} -layers {M4 M5}
 }
