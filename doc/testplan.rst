@@ -655,8 +655,9 @@ record was committed. A job is fetched in the first cycle its FETCH is
 presented and committed in the first cycle of the record's ``AWVALID``.
 The same module forms the index and alignment of the FETCH and RECORD
 addresses and tracks the decode rules given below. The formal properties
-and the simulation checker each hold one instance of it and share its port
-list, so both read exactly the same ghost state.
+and the simulation checker each hold one instance of it, share its port
+list and are bound into ``rpk_host`` through one list of connections, so
+both read exactly the same ghost state.
 
 .. list-table::
    :header-rows: 1
