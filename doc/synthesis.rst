@@ -185,13 +185,16 @@ Flow settings
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for the two macros,
   ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``.
 * ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1.
-* A unit that is placed as a macro in its parent (``rpk_mont_mul64``) is
-  laid out with the platform's block power grid
-  (``BLOCK_grid_strategy.tcl``: pins and ring on M4 and M5) and routes no
-  higher than M5, so that the parent's straps on M5 and M6 pass over it. A
-  unit that places blocks (``rpk_mont``) takes the platform's grid for
-  parents of blocks (``BLOCKS_grid_strategy.tcl``), which connects each
-  block's M5 grid to its own M6 straps.
+* The power grid is nested over three levels. ``rpk_mont_mul64`` takes the
+  platform's block grid (``BLOCK_grid_strategy.tcl``: pins and ring on M4
+  and M5) and routes no higher than M5. ``rpk_mont`` takes
+  ``syn/pnr/pdn_parent.tcl`` with straps on M5 and M6 and its pins on M6,
+  connects each multiplier's M5 grid to its M6 straps, and routes no higher
+  than M6. ``rpk_mont_pair`` takes the same file with M7 straps added over
+  the whole core, and connects the M6 grid of each ``rpk_mont`` to them.
+  The same file gives ``fakeram`` and ``fakeregfile``, whose power pins
+  are on M4, the platform's M4 to M5 macro grid, because a connection from
+  M5 or M6 would not reach them.
 * ``SKIP_INCREMENTAL_REPAIR = 1``, to avoid the DRT-9419 stop of detailed
   routing that a far-missed clock can cause.
 * ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/corner_report.tcl`` on the
@@ -276,9 +279,9 @@ boundaries, with no parameter reduced:
 * ``rpk_mont_pair`` is laid out with both ``rpk_mont`` instances as macros
   from the abstract of the ``rpk_mont`` layout, which leaves the operand
   file, the pair control (5,542 cells) and five ``fakeregfile_64x64``.
-  ``mont1`` differs from ``mont0`` only in its ``AFromQ`` parameter, which
-  selects the A operand from the Q stream instead of the P stream, and it
-  takes the abstract of ``mont0``.
+  ``mont1`` differs from ``mont0`` only in the A operand source, which is
+  a port of ``rpk_mont`` (``a_from_q``) tied at the pair, so both instances
+  take the one abstract.
 
 ``run.sh`` lays the units out one at a time, largest first, with each
 block ahead of the unit that places it.

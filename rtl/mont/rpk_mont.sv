@@ -2,11 +2,10 @@
 module rpk_mont
   import rpk_pkg::*;
   import rpk_mont_pkg::*;
-#(
-    parameter logic AFromQ = 1'b0  // A operand from the Q stream (mont1)
-) (
+(
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  a_from_q,     // A operand from the Q stream (mont1)
     input  logic                  flush,
     input  logic                  start,
     /* verilator lint_off UNUSEDSIGNAL */  // the enable is applied by the pair
@@ -97,7 +96,7 @@ module rpk_mont
   logic [WordW-1:0] side_n_q[OperandStage+1:SubStage];
 
   assign op_tok   = tok[OperandStage];
-  assign a_word   = AFromQ ? q_word : p_word;
+  assign a_word   = a_from_q ? q_word : p_word;
   assign a_masked = (cfg.plain && LenW'(op_tok.word) >= len_a) ? '0 : a_word;
 
   always_comb begin

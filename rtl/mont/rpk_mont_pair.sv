@@ -362,11 +362,12 @@ module rpk_mont_pair
     assign unit_start[u] = accept && (u == 0 ? ctl.step.mont0.en : ctl.step.mont1.en);
     assign unit_slot = unit_cfg[u].en ? slot : '0;
 
-    rpk_mont #(
-        .AFromQ(u == 1)
-    ) u_mont (
+    // The A source is a tied port rather than a parameter, so that one
+    // layout of rpk_mont serves both instances.
+    rpk_mont u_mont (
         .clk         (mont_clk[u]),
         .rst_n       (rst_n),
+        .a_from_q    (1'(u)),
         .flush       (flush),
         .start       (unit_start[u]),
         .cfg         (unit_cfg[u]),

@@ -52,18 +52,23 @@ ifneq ($(RPK_BLOCKS),)
 endif
 
 # POWER GRID
-# A unit laid out as a block routes up to M5 under the platform's block grid
-# (pins and ring on M4 and M5), so the parent's grid on M5 and M6 reaches it
-# over the block. A unit that places blocks takes pdn_parent.tcl, the
-# platform's grid for parents of blocks with a separate grid for the SRAM
-# macros. rpk_mont is a parent here; as a block of the pair it would need
-# the block grid too, which the pair's layout has not yet settled.
-RPK_AS_BLOCK = rpk_mont_mul64
-ifneq ($(filter $(RPK_UNIT),$(RPK_AS_BLOCK)),)
+# Each level routes below the layer on which its parent's straps run, so the
+# straps pass over it: rpk_mont_mul64 routes up to M5 under the platform's
+# block grid (ring and pins on M4 and M5), rpk_mont up to M6 with pins on its
+# M6 straps, and the pair adds M7 straps over both rpk_mont blocks. A parent
+# takes pdn_parent.tcl, which connects its blocks from their pin layer to the
+# layer above, and gives fakeram and fakeregfile their own M4 to M5 grid.
+RPK_BLOCK_LAYER_rpk_mont = M5
+RPK_BLOCK_LAYER_rpk_mont_pair = M6
+ifeq ($(RPK_UNIT),rpk_mont_mul64)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
   export MAX_ROUTING_LAYER = M5
 else ifneq ($(RPK_BLOCKS),)
   export PDN_TCL = $(RPK_ROOT)/syn/pnr/pdn_parent.tcl
+  export RPK_BLOCK_LAYER = $(RPK_BLOCK_LAYER_$(RPK_UNIT))
+endif
+ifeq ($(RPK_UNIT),rpk_mont)
+  export MAX_ROUTING_LAYER = M6
 endif
 
 # CORNERS

@@ -215,8 +215,6 @@ weakness. A failing test that is listed as a known issue carries
 - Each laid-out unit is timed alone, with 30 percent of the period given
   to the far side of every port. Paths between units are not timed
   together, because there is no layout of the top level.
-- The layout plan for the pair places the abstract of `mont0` for `mont1`
-  as well, although `mont1` differs in its `AFromQ` parameter.
 
 ### Verification
 
