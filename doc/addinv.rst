@@ -4,8 +4,9 @@ Add, subtract and inverse unit
 ``rpk_addinv`` holds six 64 x 64 operand buffers and a 64-bit word-serial
 datapath. It runs modular add and subtract, compare, the start value for
 R^2 mod N, the constant-time binary extended GCD and the Newton iteration
-for n0', and a plain add without reduction for the blinded exponent. It runs beside the Montgomery pair, and the sequencer reaches its
-buffers through the mover port while no command runs.
+for n0', and a plain add without reduction for the blinded exponent. It
+runs beside the Montgomery pair, and the sequencer reaches its buffers
+through the mover port while no command runs.
 
 Every command reads and writes its operands in passes. A pass issues one
 word per cycle from word 0 up, plus one extra beat above the top word, and
@@ -288,9 +289,10 @@ Directed tests in the bench cover:
 - an abort sweep of every op but CLEAR: ADD, SUB, CMP, ADDP and N0 are
   aborted in each cycle of a run at s = 1 to 3, R2 and INV at s = 2 in each
   of their first and last 24 cycles and at a stride of 29 or 31 cycles in
-  between. After each abort the bench checks that no ``done`` follows, that the unit
-  is idle, that n0' is unchanged (it is loaded with a known value first and
-  the aborted command sees a different N), and that an ADD is right,
+  between. After each abort the bench checks that no ``done`` follows, that
+  the unit is idle, that n0' is unchanged (it is loaded with a known value
+  first and the aborted command sees a different N), and that an ADD is
+  right,
 - an abort while idle, which must refuse the command presented with it,
 - a reset in the middle of an INV, followed by a port write and later a
   command, each in the first cycle after a reset ends.
@@ -329,10 +331,10 @@ Known limits
 
 - The first datapath stage holds a 6-to-1 word select ahead of a 64-bit add
   with its carry loop. ``make synth`` (slow corner, before placement, with
-  an ideal clock and no wire load) leaves no register-to-register path of the
-  design with less than 700 ps of slack at the 2,500 ps period, this stage
-  included. The unit has not been placed, so wire delay on the six buffer
-  outputs is not yet known.
+  an ideal clock and no wire load) finds positive setup slack on every
+  register-to-register path of the design, this stage included. The unit
+  has not been laid out, so wire delay on the six buffer outputs is not
+  known.
 - R2 with N = 1 returns 1, as stated above.
 - No test shows that the datapath flush on ``abort`` is needed. A copy of
   the unit without it passes the unit bench, because the stale writes of an

@@ -5,7 +5,7 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and were given only the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. A second reading
 of the plan against the requirements added the cases R14 to R19, and a
-code review of the landed public path added R20 and R21. R22 and R23 were
+code review of the public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
 they changed a rule. A code review of the secret path and of power control
 added R24 to R29, and the ring proof of ``make formal`` found R30. Every
@@ -124,8 +124,9 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - high
      - Each target is measured at the size it names, and only what it leaves
        open is made small.
-     - ``naf_density`` runs 500 random 2,048-bit exponents against a
-       one-word modulus in ``make test``.
+     - ``naf_density_part`` runs 500 random 2,048-bit exponents against a
+       one-word modulus in four shards of 125 in ``make test``, and
+       ``make cycles`` gives the mean over all 500.
    * - R14
      - A secure ring posts ``MODEXP_SEC`` on a 2,048-bit EXP slot with a
        declared exponent length of 64 bits. The ladder runs over one word
@@ -135,7 +136,9 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - A slot exponent always runs over all s stored words, and a descriptor
        that uses a slot exponent must give ``ebits`` = 0, or it is rejected
        with ``BAD_SIZE``.
-     - ``slot_reject`` (``ebits`` not 0 on a slot exponent).
+     - The decode matrix of the host unit bench (``ebits`` = 1 on a slot
+       exponent against every slot kind). No top-level test posts a nonzero
+       ``ebits`` against a loaded EXP slot.
    * - R15
      - A ``KEY_LOAD`` into a full slot is aborted after n, e and p were
        written. The slot holds a mix of two keys and is still marked full,
@@ -176,7 +179,9 @@ Tests are named as in the test plan (``make sim T=<name>``).
        APB transfer, and ``pready`` stays low between transfers, so an access
        waits for the clock.
      - ``qch`` (a doorbell written in Q_STOPPED raises ``qactive`` and runs
-       after the exit, and a request during an APB transfer is denied).
+       after the exit). The host unit bench checks that ``psel`` alone
+       clears ``quiet``, and the power-control bench that a request without
+       ``quiet`` is denied. No test stops ``clk``.
    * - R19
      - A key with q > p, for example p = 11, q = 13, m_p = 0, m_q = 12.
        Garner's subtraction m_p - m_q wraps and the result is right modulo q

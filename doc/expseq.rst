@@ -124,6 +124,8 @@ in this order, so the first failing check gives the status:
 
 A modulus from a slot was checked by ``KEY_LOAD``, so only the range check
 runs. No product runs and WorkOut is not written before these checks pass.
+``KEY_LOAD`` and ``ZEROIZE`` have no routine, because the host runs them. A
+job of either opcode ends at once with ``ST_UNSUPPORTED``.
 
 R^2 mod N comes from ``AI_R2`` (2^m R mod N with s = m 2^j), moved into
 RegR2 and squared 6 + j times on mont0. n0' comes from ``AI_N0`` and is
@@ -164,8 +166,7 @@ At the end:
   binary digits (positions 0 to ebits-1, C only). The result is C*1.
 
 Exponent bits at or above ``ebits`` are ignored, so exponent 0 gives 1 and
-base 0 gives 0 for a nonzero exponent. ``KEY_LOAD`` and ``ZEROIZE`` end at
-once with ``ST_UNSUPPORTED``, because the host runs them.
+base 0 gives 0 for a nonzero exponent.
 
 Ladder
 ~~~~~~
@@ -375,54 +376,53 @@ the testbench also checks that:
 
 The bound checker ``rpk_expseq_checker`` holds the port assertions: a step
 or an add/inv command held until accepted unless the abort pulse of its unit
-is high, other requests held until granted unless the job is aborted or
-stops on an entropy timeout, no
-scratchpad write into the vault, no mover write while the source is the
-vault and no transfer from the vault to the scratchpad started, one job at
-a time, no issued product still counted while the sequencer is idle, clear
-only while idle, no pair abort during a clear, ``trng_ready`` only inside a
-job, held until a word, an abort or the timeout and low in the timeout
-cycle, and the pair clear and
-``AI_CLEAR`` after the last step of every secret job and before its done.
+is high, other requests held until granted unless the job is aborted or stops on
+an entropy timeout, no scratchpad write into the vault, no mover write
+while the source is the vault and no transfer from the vault to the
+scratchpad started, one job at a time, no issued product still counted
+while the sequencer is idle, clear only while idle, no pair abort during a
+clear, ``trng_ready`` only inside a job, held until a word, an abort or the
+timeout and low in the timeout cycle, and the pair clear and ``AI_CLEAR``
+after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full) and the fixed read latency of the source.
 
-======================  =====  ===============================================
-Case file               Cases  Contents
-======================  =====  ===============================================
-``expseq_modmul``       38     s = 1, 2, 3, 16: random, N-1, zero, both range
-                               checks, even, short and long N, check priority
-``expseq_modinv``       24     random, N-1, shared factor, zero, range, even
-``expseq_modexp_pub``   67     document example, e = 0, 1, 5, 65537, carry at
-                               8 and 70 bits, base 0 and N-1, range, even,
-                               short N, reruns, 1,000 and 4,096-bit exponents
-``expseq_unsupported``  2      KEY_LOAD, ZEROIZE
-``expseq_random``       48     random opcode, s from 1 to 16 (odd, powers of
-                               two and mixed), operands and exponents
-``expseq_abort``        18     six aborts and three resets in mid-job, each
-                               followed by a clean job
-``expseq_modexp_sec``   125    s = 1, 2, 3: memory exponent, EXP slot with
-                               and without ``BLIND``, exponent 0 and 1, base
-                               0, 1 and N-1, all-ones exponent, r = 2^64 - 1,
-                               range and memory modulus checks, TRNG
-                               starvation that ends, a wait one cycle short of
-                               the timeout, at the timeout, a stopped source,
-                               the same two boundary cases at a timeout of 1
-``expseq_rsa``          218    s = 2, 3, 4 with e = 65537 and 3, every
-                               combination of ``BLIND`` and ``VERIFY``, m = 0,
-                               1, n-1 and a multiple of p, range, swapped p
-                               and q, a wrong dp (``ST_VERIFY_FAULT``), r a
-                               multiple of p (``ST_NOT_INVERTIBLE``), TRNG
-                               starvation and a source stopped at each of the
-                               three fills
-``expseq_rsa_large``    8      1,024-bit keys of the cryptography package,
-                               e = 65537 and 3, and one RSA-2048 job with
-                               ``BLIND`` and ``VERIFY``
-``expseq_secret_abort`` 30     aborts of RSA and MODEXP_SEC jobs from the
-                               first cycles to inside the final clear, and a
-                               reset of each, every one followed by a clean
-                               job
-======================  =====  ===============================================
+========================  =====  ===============================================
+Case file                 Cases  Contents
+========================  =====  ===============================================
+``expseq_modmul``         38     s = 1, 2, 3, 16: random, N-1, zero, both range
+                                 checks, even, short and long N, check priority
+``expseq_modinv``         24     random, N-1, shared factor, zero, range, even
+``expseq_modexp_pub``     67     document example, e = 0, 1, 5, 65537, carry at
+                                 8 and 70 bits, base 0 and N-1, range, even,
+                                 short N, reruns, 1,000 and 4,096-bit exponents
+``expseq_unsupported``    2      KEY_LOAD, ZEROIZE
+``expseq_random``         48     random opcode, s from 1 to 16 (odd, powers of
+                                 two and mixed), operands and exponents
+``expseq_abort``          18     six aborts and three resets in mid-job, each
+                                 followed by a clean job
+``expseq_modexp_sec``     125    s = 1, 2, 3: memory exponent, EXP slot with
+                                 and without ``BLIND``, exponent 0 and 1, base
+                                 0, 1 and N-1, all-ones exponent, r = 2^64 - 1,
+                                 range and memory modulus checks, TRNG
+                                 starvation that ends, a wait one cycle short of
+                                 the timeout, at the timeout, a stopped source,
+                                 the same two boundary cases at a timeout of 1
+``expseq_rsa``            218    s = 2, 3, 4 with e = 65537 and 3, every
+                                 combination of ``BLIND`` and ``VERIFY``, m = 0,
+                                 1, n-1 and a multiple of p, range, swapped p
+                                 and q, a wrong dp (``ST_VERIFY_FAULT``), r a
+                                 multiple of p (``ST_NOT_INVERTIBLE``), TRNG
+                                 starvation and a source stopped at each of the
+                                 three fills
+``expseq_rsa_large``      8      1,024-bit keys of the cryptography package,
+                                 e = 65537 and 3, and one RSA-2048 job with
+                                 ``BLIND`` and ``VERIFY``
+``expseq_secret_abort``   30     aborts of RSA and MODEXP_SEC jobs from the
+                                 first cycles to inside the final clear, and a
+                                 reset of each, every one followed by a clean
+                                 job
+========================  =====  ===============================================
 
 The abort sweep (``+abort_sweep=<case>``) takes one case from a file and
 aborts it in every cycle of its clean run, each abort followed by the same

@@ -31,12 +31,12 @@ Job lifecycle
 -------------
 
 The scheduler waits in ``S_IDLE`` until ``sweep.boot_done`` is high,
-``pwr.hold`` is low and a ring is ready. A ring is ready when it is enabled, not halted, has
-``PROD != CONS`` and is not being disabled or aborted by the APB access of
-that same cycle. The pick starts after the ring served last. In the pick
-cycle we capture the ring, the index (``CONS``), the phase, the security and
-the record address, set ``ACTIVE`` and load the FETCH command. Nothing else in
-the job reads the ring registers again.
+``pwr.hold`` is low and a ring is ready. A ring is ready when it is enabled,
+not halted, has ``PROD != CONS`` and is not being disabled or aborted by the
+APB access of that same cycle. The pick starts after the ring served last.
+In the pick cycle we capture the ring, the index (``CONS``), the phase, the
+security and the record address, set ``ACTIVE`` and load the FETCH command.
+Nothing else in the job reads the ring registers again.
 
 The descriptor and record addresses of every ring's consumer entry are kept
 in flops in ``rpk_host_regs`` and refreshed every cycle, so the pick only
@@ -161,10 +161,11 @@ is presented to the DMA, which is counted, to the first cycle of the record's
 ``AWVALID``, which is not. The FETCH is presented in the cycle after the pick.
 The record is part of the RECORD command and is fixed before the DMA raises
 ``AWVALID``, so we count to the first cycle in which the RECORD is presented
-and add ``RecordAwDelay`` (4). That constant is the delay from the acceptance of a
-RECORD by an idle ``rpk_dma`` to its ``AWVALID``. The RECORD is always sent to
-an idle DMA, which takes it in the same cycle. A change to the DMA's command
-pipeline must update the constant. The count saturates at 2^32 - 1.
+and add ``RecordAwDelay`` (4). That constant is the delay from the
+acceptance of a RECORD by an idle ``rpk_dma`` to its ``AWVALID``. The RECORD
+is always sent to an idle DMA, which takes it in the same cycle. A change to
+the DMA's command pipeline must update the constant. The count saturates at
+2^32 - 1.
 
 The counter advances only while a job is open (``job_active``), from the
 cycle after the pick up to the record's ``done``, and holds its last value
@@ -189,13 +190,12 @@ the table's order. A few points the table leaves open are settled this way:
 * An operand is out of range when ``addr + len`` exceeds 2^40. An operand of
   length 0 is checked only for bits 63:40.
 
-``UNSUPPORTED`` is no longer produced.
+Decode never gives ``UNSUPPORTED``.
 
 Registers
 ---------
 
-These readings of the register rules are ours and may need the
-specification's text:
+The register rules of the interface note are built as follows:
 
 * An address with ``paddr[1:0]`` not zero is unmapped.
 * A read of ``ABORT`` returns 0 without ``pslverr``.
@@ -263,9 +263,10 @@ still sweeps its slot. An abort that arrives while the job is in its sweeps
 does not stop them. It only turns the record into ``ABORTED`` and adds a
 ``SWEEP_WORK`` unless one is running. Its ``job.abort`` starts a unit
 clear, and the record waits for that clear's ``done`` even when the abort
-lands in the cycle in which the last sweep ends. This happens even when the abort came before the descriptor was
-read. A descriptor that has been picked always gets its record. The record
-carries the sequencer's product counts if it ran, and 0 otherwise.
+lands in the cycle in which the last sweep ends. All of this also holds for
+an abort that came before the descriptor was read, so a descriptor that has
+been picked always gets its record. The record carries the sequencer's
+product counts if it ran, and 0 otherwise.
 
 The abort path relies on three properties of the DMA:
 
@@ -344,9 +345,11 @@ no traffic after a reject. The jobs are:
 * secret jobs with every sequencer outcome, odd s, load and store bus errors
   and an abort during the final sweep,
 * ``hold`` before and during a job, ``quiet`` and ``work``,
-* ``ENTROPY_TIMEOUT`` access rules and the value held for a job. ``make -C dv/unit/host test`` runs it on four seeds with random
-initial state, and ``make -C dv/unit/host lint`` runs Verilator ``-Wall`` and
-slang on the unit.
+* ``ENTROPY_TIMEOUT`` access rules and the value held for a job.
+
+``make -C dv/unit/host test`` runs the bench on four seeds from a random
+initial state, and ``make -C dv/unit/host lint`` runs Verilator ``-Wall``
+and slang on the unit.
 
 The bench's DMA model raises a RECORD's ``AWVALID`` exactly
 ``RecordAwDelay`` cycles after an idle acceptance. Against the real

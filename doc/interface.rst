@@ -100,7 +100,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - Interrupt, level, high while any ring has an enabled status bit set.
+     - Interrupt, level, high while any ring has an enabled status bit set
+       (registered, see `Interrupts`_).
 
 The key-manager, TRNG and Q-Channel ports are described in `Key slots`_,
 `Random words`_ and `Power control`_.
@@ -291,8 +292,10 @@ Interrupts
 ``DONE`` is set when a record's write response returns with OKAY. ``ERROR``
 is set when a record's write response is SLVERR or DECERR. In that case the
 consumer index still advances, ``ENABLE`` is cleared and ``HALTED`` is set.
-``irq`` is the OR over rings of ``IRQ_STATUS & IRQ_ENABLE``. When a W1C
-write and a new event hit the same bit in one cycle, the bit ends up set.
+``irq`` is the OR over rings of ``IRQ_STATUS & IRQ_ENABLE``, taken from a
+flop, so it changes one cycle after the status or enable bit that moves it.
+When a W1C write and a new event hit the same bit in one cycle, the bit ends
+up set.
 
 Abort
 ~~~~~
@@ -951,10 +954,11 @@ The Q-Channel lets the SoC power controller stop the block's clock.
 
 The block is quiet when no job is open (from descriptor fetch to the
 record's write response), no DMA transaction is outstanding, no sweep runs
-(the reset sweep included) and ``psel`` is low. Doorbells and every other APB
-access work in Q_STOPPED while ``clk`` runs, and jobs wait until Q_RUN.
-``qactive`` is high while the block is not quiet, while an enabled ring has
-work, and while ``psel`` is high.
+and ``psel`` is low. From reset until the reset sweep has ended the block is
+not quiet, also in Q_STOPPED, so a request in that time is denied. Doorbells
+and every other APB access work in Q_STOPPED while ``clk`` runs, and jobs
+wait until Q_RUN. ``qactive`` is high while the block is not quiet, while an
+enabled ring has work, and while ``psel`` is high.
 
 Reset
 -----
@@ -976,7 +980,7 @@ are low, and ``qacceptn`` is low.
 
 AXI does not allow a transaction to be abandoned. The AXI port must therefore
 be reset together with the interconnect port it connects to, so that the
-subordinate drops every transaction in flight. An integrator who resets the
+subordinate drops every transaction in flight. A system that resets the
 block alone must first obtain a granted Q-Channel quiescence request, which
 guarantees that no AXI transaction is open.
 

@@ -455,8 +455,9 @@ Known limitations
   plain product, and it lets a plain product write a region that is also its
   A or B source.
 - ``make synth`` checks that every multiply is a registered 16x16 piece
-  alone in its stage and times the netlist at the slow corner before
-  placement, with an ideal clock and no wire load. There the worst path of
-  the pair has 700 ps of slack at the 2,500 ps period (a 16x16 piece) and
-  the carry recurrence through ``k_q`` has 760 ps. The pair has not been
-  placed.
+  alone in its stage and times the flat netlist at the slow corner before
+  placement, with an ideal clock and no wire load. ``rpk_mont_mul64`` has a
+  layout that passes every check. ``rpk_mont`` with its two multipliers as
+  blocks routed and met setup and hold, but its final report failed on the
+  power grid, and the pair as a whole has no layout (Synthesis and timing,
+  section Layout results).

@@ -11,9 +11,8 @@ The table ``dv/mutants/table.tsv`` holds 32 rows. The first draw gave 30
 rows, six of them left when the secret path and power control removed their
 lines, and a later draw added a replacement of the same unit and class for
 each of the six and two rows of power control. Every draw was committed
-before any of its mutants ran. A row holds the
-file, the line number, the class, the old and new text of the line, and the
-test that must catch it. A row leaves the table only if its mutant does not
+before any of its mutants ran. A row holds the file, the line number, the
+class, the old and new text of the line, and the test that must catch it. A row leaves the table only if its mutant does not
 build or its line is gone. A later draw (``draw.py --append <seed>``, with
 ``--replace <unit>:<class>`` for one line of that unit and class) only adds
 rows, numbers them after the highest row, and never draws a line already in
@@ -23,8 +22,8 @@ Drawing the lines
 -----------------
 
 Candidate lines are the lines of ``rtl/host``, ``rtl/dma``, ``rtl/spad``,
-``rtl/mont``, ``rtl/addinv``, ``rtl/expseq`` and ``rtl/pwr`` whose code (comments and
-strings removed) contains an operator from the list below. Declarations
+``rtl/mont``, ``rtl/addinv``, ``rtl/expseq`` and ``rtl/pwr`` whose code
+(comments and strings removed) contains an operator from the list below. Declarations
 (ports, parameters, typedefs, signal declarations) are left out. The shared
 package, the interfaces, the wrappers and the top level are not drawn from.
 
@@ -256,8 +255,7 @@ add/inv and scratchpad rows in one, the others in the other), on a machine
 shared with other builds at a load average of 20 to 47. Every reference
 run that finished passed, and the verdicts are in the table below. The
 column gives the verdict of that run, and ``earlier`` marks a row whose run
-had not finished when this note was written, with the verdict of the last
-full run.
+did not finish in it, with the verdict of the previous full run.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +547,7 @@ Second draw:
 First draw:
 
 Two rows survived their unit bench on the first run, and one could not be
-decided.
+decided. m09 and m13 later left the table with their lines.
 
 - m09 (``rpk_mont``, ``t_re``). With ``&&`` turned into ``||`` the T file is
   read in every slot that is not a prologue or first-iteration slot, and in
@@ -584,12 +582,12 @@ Limits
 
 - CI must run all six targets within 30 minutes on 8 cores and within 90
   minutes on 2 cores. In full runs of ``.ci/run`` on the same tree,
-  ``make mutants`` took 737 s with eight jobs, 893 s with five
-  (``taskset -c 3-7``), 1,337 s with three (``taskset -c 3-5``) and
-  2,068 s with two (``taskset -c 6,7``), each time with 29 rows killed,
-  m32 proved equivalent and the two waived rows surviving. In the five-job run each row took 5 to 192 s from its
-  copy to its verdict, build included, and ccache counted 360 hits and 163
-  misses. The README gives the CI figures.
+  ``make mutants`` took 737 s with eight jobs, 893 s with five, 1,337 s
+  with three and 2,068 s with two, each time with 29 rows killed, m32
+  proved equivalent and the two waived rows surviving. In the five-job run
+  each row took 5 to 192 s from its copy to its verdict, build included,
+  and ccache counted 360 hits and 163 misses. The README gives the CI
+  figures.
 - Earlier runs on a machine kept at a load average of 20 to 47 by other
   builds took far longer: 705 to 767 s on 8 cores when every copy built its
   bench from scratch, and up to 1,848 s for the host reference build alone.
@@ -607,6 +605,8 @@ Limits
   expected), and the DMA bench failed on the unchanged tree in one rerun (a
   valid or ready output high in reset). Those verdicts were dropped, and the
   rows were run again once the benches passed on the unchanged tree.
-- Two lines of the host scheduler moved while it was edited above them: m03
-  from 51 to 52 and m16 from 179 to 175. Their text is unchanged, so each
-  row keeps its mutant with the new line number.
+- The lines of m10, m23, m24 and m25 now sit one line above the line
+  numbers of the table, because a port was added to ``rpk_mont`` above
+  them. Their text is unchanged, so ``apply.py`` finds each of them and
+  prints its ``moved`` note. The results above were taken before that
+  change.

@@ -216,8 +216,7 @@ An abort (``key.abort``, a level held by the host until ``done``) gates
 ``km_ready`` and the vault write port at once, drops the staging register
 and gives ``done`` with ``ok`` low in the next cycle, with ``km_req`` low
 from that cycle on. A word held in the staging register during the abort
-cycle is never written. The
-tail and header writes stop the same way. ``key.abort`` has no effect while
+cycle is never written. The tail and header writes stop the same way. ``key.abort`` has no effect while
 the port is idle or in its ``done`` cycle.
 
 While ``rst_n`` is low, ``km_req`` and ``km_ready`` are held low by
@@ -245,7 +244,7 @@ Registers that carry key words hold them only while they are in use:
      - Derived from e in the cycle after e is staged, zero otherwise.
 
 Each SRAM macro keeps the last word it read or overwrote on its output
-(see "SRAM output on a write" below). A vault bank that has returned a word
+(see `SRAM output on a write`_ below). A vault bank that has returned a word
 to the sequencer or taken a key write therefore reads ``ZeroRow`` (bank row
 1,023, which holds words 254 and 255 of slot 7) in its first cycle with no
 sweep, key write or sequencer request, and its output is zero from the next

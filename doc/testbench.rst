@@ -73,14 +73,18 @@ Building and running
 --------------------
 
 The file list ``dv/dv.f`` holds the testbench in compile order, with paths
-from the repository root. It follows the RTL list, and the reference model's
-DPI source is linked with OpenSSL:
+from the repository root. It follows the RTL list and the bound checkers of
+``dv/checkers/units.f``, and the reference model's DPI source is linked with
+OpenSSL. ``make sim`` and ``make test`` build it into ``build/tb`` with this
+command (``-j`` takes ``JOBS``):
 
 .. code-block:: sh
 
-   verilator --binary --timing --assert -Wall -Wno-fatal -j 2 \
-     --top-module rpk_tb --timescale 1ns/1ps \
-     -f rtl/rpk.f -f dv/dv.f dv/model/rpk_bn_dpi.c -LDFLAGS -lcrypto
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 3 \
+     --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O2 \
+     --top-module rpk_tb -o Vrpk_tb --timescale 1ns/1ps \
+     -Idv/tb -Idv/tests -Idv/model rtl/rpk.vlt -f rtl/rpk.f \
+     -f dv/checkers/units.f -f dv/dv.f dv/model/rpk_bn_dpi.c -LDFLAGS -lcrypto
 
 ``--timescale`` is needed because only ``rpk_tb`` carries a timescale.
 
@@ -505,26 +509,29 @@ A word with fewer than 16 or more than 48 set bits is skipped, and a half
 with fewer than 8 or more than 24, because such values turn up in ordinary
 data by chance. This rule drops an RSA e, zero words and the all-ones words
 of the RFC 7919 moduli. A test can exempt one public word with
-``u_key_sb.exempt(word, reason)``, which prints the word and the reason. No
-test does so today. The error count is part of the verdict, and the
-verdict prints a ``KEYSB`` line with the words taken and skipped, the beats
-and reads checked and the errors.
+``u_key_sb.exempt(word, reason)``, which prints the word and the reason.
+The error count is part of the verdict, and the verdict prints a ``KEYSB``
+line with the words taken and skipped, the beats and reads checked and the
+errors.
 
 Note that an output that legitimately repeats a word of the public modulus,
 such as RSA on m = n - 1, whose result n - 1 shares every word of n but the
-lowest, is reported as a leak unless that word is exempted. A test that
-expects such a result calls ``key_exempt_modulus(key, reason)`` first, which
-exempts every word of the key's modulus and no other word.
+lowest, is reported as a leak unless that word is exempted. The
+secret-path tests call ``sec_exempt_modulus(key)`` before such a job, which
+exempts every word of the key's modulus and no other word. The key helper
+``key_exempt_modulus(key, reason)`` does the same and is not called by any
+test of the list.
 
 Power and clearing monitors
 ---------------------------
 
 The toggle and clear monitors are instantiated in ``rpk_tb`` and run in
-every test. They take the port signals, a few unit interfaces of ``rpk_top`` (``dma_ctl``,
-``pair_ctl``, ``addinv_ctl``, ``sweep``, ``pwr_ctl``) and, for the toggle
-monitor, the ``gclk`` port and the ``enable`` vector of ``u_pwr``. They find
-a job's record as the AW whose address the DMA's ``RECORD`` command gave,
-and they take the job's opcode from the descriptor the DMA delivered.
+every test. They take the port signals, a few unit interfaces of
+``rpk_top`` (``dma_ctl``, ``pair_ctl``, ``addinv_ctl``, ``sweep``,
+``pwr_ctl``) and, for the toggle monitor, the ``gclk`` port and the
+``enable`` vector of ``u_pwr``. They find a job's record as the AW whose
+address the DMA's ``RECORD`` command gave, and they take the job's opcode
+from the descriptor the DMA delivered.
 
 The toggle monitor counts rising edges of every gated clock
 (``u_pwr.gclk[g]`` for each ``gate_e``). An idle window opens 32 cycles

@@ -255,7 +255,7 @@ sweep to end. The seeds below are those of the ``make test`` list.
        ``PROD``, and ``IRQ_STATUS``, ``IRQ_SUMMARY`` (both views) and
        ``irq`` must match the rings that ran.
    * - ``secret_bus_error``
-     - seed 153 (listed as a known issue)
+     - seed 153
      - At 71 and 600 bits, a public ``MODMUL`` that leaves its operands in
        the unit buffers, then a ``MODEXP_SEC`` on a secure ring whose load
        of A, B or N, or whose store, gets SLVERR. Each record must say
@@ -429,8 +429,9 @@ to it:
 ``MODEXP_SEC`` is measured at 512 bits because its modulus then has s = 8,
 the word count of the RSA-1024 halves, so both runs time the same product
 length. A 512-step ladder at that size takes under 60,000 cycles, so 200
-jobs fit four runs of well under two minutes. The equality itself does not depend
-on the size, since the specification fixes the count from the descriptor.
+jobs fit four runs of well under two minutes. The equality itself does not
+depend on the size, since the specification fixes the count from the
+descriptor.
 
 Note that a key with a wrong dp loads without complaint, because
 ``KEY_LOAD`` checks only n, p and q. Without ``VERIFY`` such a key gives a
@@ -498,14 +499,10 @@ Gaps in the secret-path tests
 * The order in which the s + 1 TRNG words of an RSA job are used is not in
   the specification, so the tests count words but do not predict results
   that depend on them.
-* ``trng`` is listed as a known issue. On this build ``trng_ready`` stays
-  high for T + 1 cycles of a wait that gets no word, and a word taken in the
-  last of them is dropped, so the job at offset T ends with
-  ``ENTROPY_TIMEOUT``.
-* ``trng`` aims each word at one cycle after ``trng_ready`` rises, on one
-  job size and one T. *Ruacana-PKE interface* does not fix whether the
-  timeout is detected in the T-th or the (T+1)-th cycle of a wait, so the
-  test accepts a wait that ends without a word after T - 1 or T cycles.
+* ``trng`` places its boundary words at offsets T - 4 to T + 4 after
+  ``trng_ready`` rises, on one job size and one T. *Ruacana-PKE interface*
+  (section Random words) ends a wait without a word after exactly T cycles,
+  but the test accepts a wait that ends after T - 1 or T cycles.
 
 Power control, reset and clearing
 ---------------------------------
@@ -612,16 +609,17 @@ Known issues and gaps in these tests:
   from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
   interface* gives the two-flop synchronizer and the one-cycle states but
   no total. ``qch`` in ``make test`` measured 6 cycles for the answer and
-  5 for the exit, with the power unit merged.
+  5 for the exit, with ``rpk_pwr`` in place.
 * A request is not aimed at the single Q_REQUEST cycle, so the rule that no
   job starts in Q_REQUEST is not tested on its own.
 * The key manager model offers words only while ``km_req`` is high, as the
   interface asks, so the first-cycle check of the key port is that
   ``km_req`` and ``km_ready`` stay low while a stream waits. A key manager
   that offers without ``km_req`` is not modelled.
-* *Ruacana-PKE interface* does not say whether ``qactive`` is high in
-  Q_STOPPED after a reset while the reset sweep waits, so that is not
-  checked. ``STATUS.SWEEP`` is expected to read 1 then, by section Reset.
+* *Ruacana-PKE interface* (section Power control) keeps the block from
+  being quiet until the reset sweep has ended, so ``qactive`` is high in
+  Q_STOPPED after a reset. No top-level test checks this without a waiting
+  doorbell. ``STATUS.SWEEP`` is expected to read 1 then, by section Reset.
 
 Formal proofs
 -------------
@@ -767,8 +765,8 @@ The proof runs at small sizes:
      - reached at step 30, PASS in 73 s
 
 The run times are the wall-clock times of one ``make formal`` run, with
-the four tasks in parallel on a shared 8-core machine that other jobs kept
-busy (load average near 40). The whole run took 4 minutes.
+the four tasks in parallel on an 8-core machine shared with other jobs. The
+whole run took 4 minutes.
 
 ``addr`` is a bounded check, because ``abc pdr`` did not decide the two
 address properties within 10 minutes. A depth of 24 reaches four picks
@@ -1411,42 +1409,46 @@ which ``stress`` seeds 50 and 150 do not reach:
        rings run both jobs. After both rings are enabled again, every
        remaining job must run and match the model.
 
-Planned tests for parts not in this build
------------------------------------------
+Design review cases
+-------------------
 
-These cases come from the review of the plan. Their rules are already in
-*Ruacana-PKE interface* (section Rules for parts not in this build), and
-the tests will join the list with the parts they need.
+Four findings of the design review were first planned as tests of their
+own. They are covered by the tests below instead.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 28 72
 
-   * - Test
-     - What it checks
-   * - ``slot_exp_length``
-     - ``MODEXP_SEC`` on a 2,048-bit EXP slot with ``ebits`` of 64, 128 and
-       2,048 is rejected with ``BAD_SIZE``, and with ``ebits`` = 0 it runs
-       over all 32 stored words and matches the model.
-   * - ``key_load_abort``
-     - A ``KEY_LOAD`` into a full RSA-2048 slot aborted after n, e and p,
-       and a ``ZEROIZE`` aborted halfway. Afterwards the slot reads as empty
-       (``SLOT_EMPTY`` at decode) and a bound monitor sees every slot word
-       zero before the ``ABORTED`` record.
-   * - ``crt_q_above_p``
-     - ``RSA_CRT_PRIV`` with keys whose p and q are swapped (dp, dq and
-       qinv recomputed), including p = 11, q = 13 style small cases at the
-       smallest size, with and without ``VERIFY``.
-   * - ``qch_clock_stop``
-     - A granted quiescence request, then the testbench stops ``clk`` and
-       writes a doorbell. ``qactive`` must rise from ``psel``, the access
-       must wait for the restarted clock and then complete, and the job must
-       run. A request during an APB transfer is denied.
+   * - Case
+     - Where it runs
+   * - A slot exponent with a nonzero ``ebits``
+     - The decode matrix of the host unit bench posts ``MODEXP_SEC`` with
+       ``SLOT_EXP`` and ``ebits`` = 1 against every slot kind and expects
+       ``BAD_SIZE`` where the slot checks pass. At the top level,
+       ``corner`` posts it against an empty slot only, and ``slot_reject``
+       posts slot exponents with ``ebits`` = 0 only. That a slot exponent
+       runs over all s stored words is shown by ``modexp_sec`` on EXP slots
+       up to 2,048 bits and by ``modexp_sec_slot`` at 3,072 and 4,096 bits,
+       each against the model.
+   * - Aborted ``KEY_LOAD`` into a full slot and aborted ``ZEROIZE``
+     - ``key_load`` (aborts in mid-stream, each followed by a good load into
+       the same slot) and ``zeroize`` (aborted ``ZEROIZE`` of one and of all
+       slots, and aborted ``KEY_LOAD`` into full slots).
+   * - p and q in either order
+     - ``rsa_crt_priv`` rotates over keys with p > q and with p < q at every
+       size. The smallest RSA key is 128 bits, so keys as small as p = 11,
+       q = 13 are not run.
+   * - A doorbell after a granted quiescence request
+     - ``qch`` writes a doorbell in Q_STOPPED, sees ``qactive`` rise and the
+       job run after the release. No test stops ``clk``. That ``psel``
+       alone makes the block not quiet is checked by the host unit bench,
+       and that a request without ``quiet`` is denied by the power-control
+       unit bench.
 
 The abort of an AW that has not been accepted, with a subordinate that waits
-for WVALID, is already in ``abort`` and in the DMA unit bench. A ring
-disabled during its job, whose new owner cannot change its security or
-addresses before ``ACTIVE`` falls, is already in ``rings``.
+for WVALID, is in ``abort`` and in the DMA unit bench. A ring disabled
+during its job, whose new owner cannot change its security or addresses
+before ``ACTIVE`` falls, is in ``rings``.
 
 Known issues and gaps
 ---------------------
@@ -1469,14 +1471,8 @@ Known issues and gaps
   descriptor fetch on AXI, because the job started when its fetch was
   requested inside the block (*Ruacana-PKE interface*, section Abort).
   ``doorbell_race`` and ``stress`` accept a missing fetch for an
-  ``ABORTED`` record on that rule. Seed 52 of ``doorbell_race`` first
-  failed here on the host checker, which opened a job only when the fetch
-  was accepted. The checker now opens it when the fetch is requested.
-* ``stress`` seed 50 first failed on the mont pair checker assertion
-  ``step_held`` after an abort, because the sequencer withdrew a pending step
-  one cycle before the pair's abort pulse. The sequencer now holds it
-  through that cycle, and the checker allows a withdrawal only with the
-  abort.
+  ``ABORTED`` record on that rule, and the host checker opens a job when
+  its fetch is requested.
 * ``stress`` checks that an aborted job really stopped only in epochs with
   neither backpressure nor AW waiting for W, where a handshake cycle is also
   the request cycle. Elsewhere an ``ABORTED`` record needs only a record AW
@@ -1671,8 +1667,7 @@ afterwards.
      - 5 s
 
 The wall times are of one ``sby -f`` run each in ``dv/formal``,
-elaboration included, on a shared 8-core machine with a load average near
-30. Most of the time of ``fw_rom`` is the elaboration of the routine table
+elaboration included, on an 8-core machine shared with other jobs. Most of the time of ``fw_rom`` is the elaboration of the routine table
 by ``read_slang``, and its solver takes a few seconds.
 
 Each property is also written as concurrent SVA in
