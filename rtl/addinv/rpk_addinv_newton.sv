@@ -5,7 +5,7 @@ module rpk_addinv_newton
     input  logic             clk,
     input  logic             rst_n,
     input  logic             flush,
-    input  logic             clear,  // zero every word register
+    input  logic             clear,   // zero every word register
     input  logic             start,
     input  logic [WordW-1:0] n_word,
     output logic             done,

@@ -18,7 +18,7 @@ package rpk_dma_pkg;
   localparam int unsigned WriteCmdDepth = 2;
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
 
-  // Burst request for the AR or AW generator.
+  // Burst request for the AR or AW generator
   typedef struct packed {
     logic [LineW-1:0]  line;
     logic [BeatsW-1:0] beats;
@@ -26,7 +26,7 @@ package rpk_dma_pkg;
     logic              record;
   } burst_cmd_t;
 
-  // Read-side command, FETCH or LOAD.
+  // Read-side command, FETCH or LOAD
   typedef struct packed {
     logic              fetch;
     logic [3:0]        offset;
@@ -35,7 +35,7 @@ package rpk_dma_pkg;
     logic [LenW-1:0]   words;
   } load_cmd_t;
 
-  // Write-side command, STORE or RECORD.
+  // Write-side command, STORE or RECORD
   typedef struct packed {
     logic               record;
     logic [3:0]         offset;
@@ -44,7 +44,7 @@ package rpk_dma_pkg;
     logic [RecordW-1:0] record_data;
   } store_cmd_t;
 
-  // Byte order reversal of one 64-bit word.
+  // Byte order reversal of one 64-bit word
   function automatic logic [WordW-1:0] byte_swap(logic [WordW-1:0] value);
     logic [WordW-1:0] swapped;
     for (int k = 0; k < WordW / 8; k++) begin
@@ -53,7 +53,7 @@ package rpk_dma_pkg;
     return swapped;
   endfunction
 
-  // Bytes in the top word of an operand of len bytes, 1..8.
+  // Bytes in the top word of an operand, 1 to 8
   function automatic logic [3:0] top_bytes(logic [OpLenW-1:0] len);
     logic [2:0] below;
     below = 3'(len - OpLenW'(1));

@@ -1,4 +1,4 @@
-// Scratchpad reader and big-endian store aligner, one W beat per two words.
+// Scratchpad reader and big-endian store aligner of the DMA.
 module rpk_dma_store
   import rpk_pkg::*;
   import rpk_dma_pkg::*;

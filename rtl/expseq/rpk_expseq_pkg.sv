@@ -80,29 +80,29 @@ package rpk_expseq_pkg;
 
   // OPERAND-FILE REGIONS
   localparam logic [1:0] RegR2 = 2'd0;  // R^2 mod N
-  localparam logic [1:0] RegS = 2'd1;  // base, then the squares
+  localparam logic [1:0] RegS = 2'd1;  // base, then the squares, ladder R1
   localparam logic [1:0] RegC = 2'd2;  // positive accumulator, ladder R0
-  localparam logic [1:0] RegD = 2'd3;  // negative accumulator
+  localparam logic [1:0] RegD = 2'd3;  // negative or dummy accumulator
 
   typedef struct packed {
     iop_e           op;
-    endpoint_t      src;        // mover source, or the exponent of MSD and LADDER
+    endpoint_t      src;          // mover source, or the exponent of MSD and LADDER
     endpoint_t      dst;
     size_e          size;
-    logic           check;      // snoop the modulus for the operand checks
-    logic           clear_lsb;  // clear bit 0 of the first word moved
-    logic           carry_in;   // add the add/inv flag to the first word moved
+    logic           check;        // snoop the modulus for the operand checks
+    logic           clear_lsb;    // clear bit 0 of the first word moved
+    logic           carry_in;     // add the add/inv flag to the first word moved
     logic [1:0]     p_region;
     logic [1:0]     q_region;
     mont_cfg_t      mont0;
     mont_cfg_t      mont1;
-    logic           b_one;      // plain product with a one-word B
-    logic           repeat_r2;  // issue the step 6 + j times
-    logic           binary;     // MSD with plain binary digits
-    logic           constant;   // binary MSD that multiplies on every digit
+    logic           b_one;        // plain product with a one-word B
+    logic           repeat_r2;    // issue the step 6 + j times
+    logic           binary;       // MSD with plain binary digits
+    logic           constant;     // binary MSD that multiplies on every digit
     exp_len_e       exp_len;
     logic           zero_select;  // take A from q_region when the exponent was zero
-    logic           keep_zero;  // AI_WAIT keeps the flag as the zero-exponent bit
+    logic           keep_zero;    // AI_WAIT keeps the flag as the zero-exponent bit
     ai_op_e         ai_op;
     logic [2:0]     ai_a;
     logic [2:0]     ai_b;

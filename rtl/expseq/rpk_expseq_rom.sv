@@ -410,7 +410,6 @@ module rpk_expseq_rom
     305: done      (ST_OK),
     306: done      (ST_VERIFY_FAULT),
 
-
     default: done(ST_UNSUPPORTED)
   };
   // verilog_format: on

@@ -306,8 +306,8 @@ module rpk_host_regs
   // ENTRY ADDRESSES
   // Each ring's descriptor and record address sit in flops to keep the adders
   // off the APB paths into the job context. They step on the record's
-  // response and not on record_done, whose abort override would bring the APB
-  // decode back, which is safe because a record is committed before it.
+  // response rather than on record_done, whose abort term comes from the APB
+  // decode. The two never differ, because a record with a response is committed.
   logic [NumRings-1:0][RingIdxW-1:0] cons_next;
   logic [NumRings-1:0][   AxiAw-1:0] desc_addr_q;
   logic [NumRings-1:0][   AxiAw-1:0] record_addr_q;

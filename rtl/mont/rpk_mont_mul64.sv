@@ -1,11 +1,11 @@
-// Pipelined 64x64 multiplier with four cycles from operand to product.
+// Pipelined 64x64 multiplier built from 16x16 pieces.
 module rpk_mont_mul64
   import rpk_pkg::*;
 (
     input  logic               clk,
     input  logic [  WordW-1:0] a,
     input  logic [  WordW-1:0] b,
-    output logic [2*WordW-1:0] product
+    output logic [2*WordW-1:0] product  // four cycles after a and b
 );
 
   localparam int unsigned LimbW = 16;

@@ -244,7 +244,7 @@ module rpk_spad
     end
   end
 
-  // Vault writes
+  // VAULT WRITES
   always_comb begin
     header          = '0;
     header.kind     = key_kind_q;
