@@ -55,7 +55,7 @@ module rpk_expseq
   logic                          check_q;
   logic       [             1:0] settle_q;
   logic                          exp_zero_q;  // the blinded exponent was zero
-  logic       [      SpadAw-1:0] field_base_q     [NumFields];
+  logic       [      SpadAw-1:0] field_base_q                                      [NumFields];
 
   // EXIT
   status_e                       exit_status_q;
@@ -275,8 +275,18 @@ module rpk_expseq
       I_LADDER: begin
         step_next.p_region = instr.p_region;
         step_next.q_region = instr.q_region;
-        step_next.mont0 = '{en: 1'b1, plain: 1'b0, bsrc: ladder_bsrc, dst: {1'b0, instr.p_region}};
-        step_next.mont1 = '{en: 1'b1, plain: 1'b0, bsrc: ladder_bsrc, dst: {1'b0, instr.q_region}};
+        step_next.mont0 = '{
+            en: 1'b1,
+            plain: 1'b0,
+            bsrc: ladder_bsrc,
+            dst: {1'b0, instr.p_region}
+        };
+        step_next.mont1 = '{
+            en: 1'b1,
+            plain: 1'b0,
+            bsrc: ladder_bsrc,
+            dst: {1'b0, instr.q_region}
+        };
       end
       default: begin
         step_next.p_region = (instr.zero_select && exp_zero_q) ? instr.q_region : instr.p_region;
@@ -356,31 +366,31 @@ module rpk_expseq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       // Reset runs the unit clear once before the first job.
-      state_q       <= SEQ_DRAIN;
-      pc_q          <= '0;
-      words_q       <= '0;
-      half_q        <= '0;
-      ebits_q       <= '0;
-      ewords_q      <= '0;
-      key_ebits_q   <= '0;
-      blind_q       <= 1'b0;
-      verify_q      <= 1'b0;
-      slot_exp_q    <= 1'b0;
-      secret_q      <= 1'b0;
-      top_shift_q   <= '0;
-      squarings_s_q <= '0;
-      squarings_h_q <= '0;
-      repeat_q      <= '0;
-      launched_q    <= 1'b0;
-      check_q       <= 1'b0;
-      settle_q      <= SettleCycles;
-      exp_zero_q    <= 1'b0;
-      timeout_on_q  <= 1'b0;
+      state_q        <= SEQ_DRAIN;
+      pc_q           <= '0;
+      words_q        <= '0;
+      half_q         <= '0;
+      ebits_q        <= '0;
+      ewords_q       <= '0;
+      key_ebits_q    <= '0;
+      blind_q        <= 1'b0;
+      verify_q       <= 1'b0;
+      slot_exp_q     <= 1'b0;
+      secret_q       <= 1'b0;
+      top_shift_q    <= '0;
+      squarings_s_q  <= '0;
+      squarings_h_q  <= '0;
+      repeat_q       <= '0;
+      launched_q     <= 1'b0;
+      check_q        <= 1'b0;
+      settle_q       <= SettleCycles;
+      exp_zero_q     <= 1'b0;
+      timeout_on_q   <= 1'b0;
       timeout_last_q <= '0;
-      exit_status_q <= ST_OK;
-      exit_done_q   <= 1'b0;
-      done_q        <= 1'b0;
-      status_q      <= ST_OK;
+      exit_status_q  <= ST_OK;
+      exit_done_q    <= 1'b0;
+      done_q         <= 1'b0;
+      status_q       <= ST_OK;
     end else begin
       done_q <= 1'b0;
       if (settle_q != '0) settle_q <= settle_q - 1'b1;
@@ -388,28 +398,28 @@ module rpk_expseq
       unique case (state_q)
         SEQ_IDLE: begin
           if (job.start) begin
-            state_q       <= SEQ_RUN;
-            pc_q          <= entry;
-            words_q       <= job.params.words;
-            half_q        <= half_words(job.params.words);
-            ebits_q       <= job.params.ebits;
-            ewords_q      <= job.params.ewords;
-            key_ebits_q   <= job.params.key_ebits;
-            blind_q       <= job.params.flags[FlagBlind];
-            verify_q      <= job.params.flags[FlagVerify];
-            slot_exp_q    <= job.params.flags[FlagSlotExp];
+            state_q <= SEQ_RUN;
+            pc_q <= entry;
+            words_q <= job.params.words;
+            half_q <= half_words(job.params.words);
+            ebits_q <= job.params.ebits;
+            ewords_q <= job.params.ewords;
+            key_ebits_q <= job.params.key_ebits;
+            blind_q <= job.params.flags[FlagBlind];
+            verify_q <= job.params.flags[FlagVerify];
+            slot_exp_q <= job.params.flags[FlagSlotExp];
             secret_q      <= (job.params.opcode == OP_MODEXP_SEC) ||
                 (job.params.opcode == OP_RSA_CRT_PRIV);
-            top_shift_q   <= job.params.bits[BitIdxW-1:0] - 1'b1;
+            top_shift_q <= job.params.bits[BitIdxW-1:0] - 1'b1;
             squarings_s_q <= squarings_of(job.params.words);
             squarings_h_q <= squarings_of(half_words(job.params.words));
-            repeat_q      <= '0;
-            launched_q    <= 1'b0;
-            check_q       <= 1'b0;
-            exp_zero_q    <= 1'b0;
-            timeout_on_q  <= (job.trng_timeout != '0);
+            repeat_q <= '0;
+            launched_q <= 1'b0;
+            check_q <= 1'b0;
+            exp_zero_q <= 1'b0;
+            timeout_on_q <= (job.trng_timeout != '0);
             timeout_last_q <= job.trng_timeout - 1'b1;
-            exit_done_q   <= 1'b1;
+            exit_done_q <= 1'b1;
           end else if (job.abort && !done_q) begin
             // An abort outside a routine still clears every unit buffer.
             state_q       <= SEQ_DRAIN;
@@ -716,13 +726,12 @@ module rpk_expseq
   // The mover has priority. The exponent readers run only inside their own
   // instructions, when the mover is idle, and never together.
   always_comb begin
-    spad.req        = mover_spad_req || msd_read_req || ladder_read_req;
-    spad.we         = mover_spad_req && mover_spad_we;
-    spad.addr       = mover_spad_req ? mover_spad_addr :
-        msd_read_req ? msd_read_addr : ladder_read_addr;
-    spad.wdata      = mover_spad_wdata;
-    mover_spad_gnt  = mover_spad_req && spad.gnt;
-    msd_read_gnt    = !mover_spad_req && msd_read_req && spad.gnt;
+    spad.req = mover_spad_req || msd_read_req || ladder_read_req;
+    spad.we = mover_spad_req && mover_spad_we;
+    spad.addr = mover_spad_req ? mover_spad_addr : msd_read_req ? msd_read_addr : ladder_read_addr;
+    spad.wdata = mover_spad_wdata;
+    mover_spad_gnt = mover_spad_req && spad.gnt;
+    msd_read_gnt = !mover_spad_req && msd_read_req && spad.gnt;
     ladder_read_gnt = !mover_spad_req && !msd_read_req && ladder_read_req && spad.gnt;
   end
 

@@ -7,19 +7,19 @@ module rpk_expseq_mover
     input logic rst_n,
 
     // transfer request
-    input  logic                   start,
-    input  ep_kind_e               src_kind,
-    input  logic      [       2:0] src_sel,
-    input  ep_kind_e               dst_kind,
-    input  logic      [       2:0] dst_sel,
-    input  logic      [SpadAw-1:0] src_addr,   // resolved first word of the source
-    input  logic      [HalfAw-1:0] dst_addr,
-    input  logic      [  LenW-1:0] count,
-    input  logic                   clear_lsb,
-    input  logic                   carry,      // added to the first word
-    input  logic                   flush,
-    input  logic                   wipe,       // zero the word registers
-    output logic                   busy,
+    input  logic                  start,
+    input  ep_kind_e              src_kind,
+    input  logic     [       2:0] src_sel,
+    input  ep_kind_e              dst_kind,
+    input  logic     [       2:0] dst_sel,
+    input  logic     [SpadAw-1:0] src_addr,   // resolved first word of the source
+    input  logic     [HalfAw-1:0] dst_addr,
+    input  logic     [  LenW-1:0] count,
+    input  logic                  clear_lsb,
+    input  logic                  carry,      // added to the first word
+    input  logic                  flush,
+    input  logic                  wipe,       // zero the word registers
+    output logic                  busy,
 
     // scratchpad port, shared with the exponent readers
     output logic              spad_req,
@@ -54,55 +54,55 @@ module rpk_expseq_mover
   localparam int unsigned FillW = PtrW + 1;
 
   // TRANSFER STATE
-  logic                        active_q;
-  ep_kind_e                    src_kind_q;
-  ep_kind_e                    dst_kind_q;
-  logic      [            2:0] src_sel_q;
-  logic      [            2:0] dst_sel_q;
-  logic      [     SpadAw-1:0] src_addr_q;
-  logic      [     HalfAw-1:0] dst_addr_q;
-  logic      [       LenW-1:0] count_q;
-  logic      [       LenW-1:0] read_index_q;
-  logic      [       LenW-1:0] write_index_q;
-  logic                        first_q;
-  logic                        clear_lsb_q;
-  logic                        carry_q;
+  logic                       active_q;
+  ep_kind_e                   src_kind_q;
+  ep_kind_e                   dst_kind_q;
+  logic     [            2:0] src_sel_q;
+  logic     [            2:0] dst_sel_q;
+  logic     [     SpadAw-1:0] src_addr_q;
+  logic     [     HalfAw-1:0] dst_addr_q;
+  logic     [       LenW-1:0] count_q;
+  logic     [       LenW-1:0] read_index_q;
+  logic     [       LenW-1:0] write_index_q;
+  logic                       first_q;
+  logic                       clear_lsb_q;
+  logic                       carry_q;
 
   // READS IN FLIGHT
   // The pipe mirrors the fixed read latency, so each returning word is
   // matched to its request without a tag. A flush clears it, which drops
   // the words of reads granted before the flush.
-  logic      [PortReadLat-1:0] pipe_q;
-  logic      [      FillW-1:0] in_flight;
+  logic     [PortReadLat-1:0] pipe_q;
+  logic     [      FillW-1:0] in_flight;
 
   // SKID FIFO
-  logic      [      WordW-1:0] fifo_q        [Depth];
-  logic      [       PtrW-1:0] head_q;
-  logic      [       PtrW-1:0] tail_q;
-  logic      [      FillW-1:0] fill_q;
-  logic                        push;
-  logic                        pop;
-  logic      [      WordW-1:0] push_data;
-  logic      [      WordW-1:0] source_word;
+  logic     [      WordW-1:0] fifo_q                                                [Depth];
+  logic     [       PtrW-1:0] head_q;
+  logic     [       PtrW-1:0] tail_q;
+  logic     [      FillW-1:0] fill_q;
+  logic                       push;
+  logic                       pop;
+  logic     [      WordW-1:0] push_data;
+  logic     [      WordW-1:0] source_word;
 
   // PORT REQUESTS
-  logic                        port_source;
-  logic                        flow_source;
-  logic                        flow_ready;
-  logic                        flow_valid;
-  logic                        flow_take;
-  logic                        read_want;
-  logic                        write_want;
-  logic                        read_gnt;
-  logic                        write_gnt;
-  logic                        src_rvalid;
-  logic      [      WordW-1:0] src_rdata;
-  logic      [     SpadAw-1:0] read_addr;
-  logic      [     HalfAw-1:0] write_addr;
-  logic                        spad_write_allowed;
-  logic                        read_waiting_q;  // a read was offered and not granted
-  logic                        write_defer;
-  logic                        same_port;
+  logic                       port_source;
+  logic                       flow_source;
+  logic                       flow_ready;
+  logic                       flow_valid;
+  logic                       flow_take;
+  logic                       read_want;
+  logic                       write_want;
+  logic                       read_gnt;
+  logic                       write_gnt;
+  logic                       src_rvalid;
+  logic     [      WordW-1:0] src_rdata;
+  logic     [     SpadAw-1:0] read_addr;
+  logic     [     HalfAw-1:0] write_addr;
+  logic                       spad_write_allowed;
+  logic                       read_waiting_q;  // a read was offered and not granted
+  logic                       write_defer;
+  logic                       same_port;
 
   assign in_flight = FillW'($countones(pipe_q));
   assign busy = active_q || (pipe_q != '0);
@@ -258,31 +258,31 @@ module rpk_expseq_mover
   // CONTROL
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q      <= 1'b0;
-      src_kind_q    <= EP_SPAD;
-      dst_kind_q    <= EP_SPAD;
-      src_sel_q     <= '0;
-      dst_sel_q     <= '0;
-      src_addr_q    <= '0;
-      dst_addr_q    <= '0;
-      count_q       <= '0;
-      read_index_q  <= '0;
-      write_index_q <= '0;
-      first_q       <= 1'b0;
-      clear_lsb_q   <= 1'b0;
-      carry_q       <= 1'b0;
-      pipe_q        <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      fill_q        <= '0;
+      active_q       <= 1'b0;
+      src_kind_q     <= EP_SPAD;
+      dst_kind_q     <= EP_SPAD;
+      src_sel_q      <= '0;
+      dst_sel_q      <= '0;
+      src_addr_q     <= '0;
+      dst_addr_q     <= '0;
+      count_q        <= '0;
+      read_index_q   <= '0;
+      write_index_q  <= '0;
+      first_q        <= 1'b0;
+      clear_lsb_q    <= 1'b0;
+      carry_q        <= 1'b0;
+      pipe_q         <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      fill_q         <= '0;
       read_waiting_q <= 1'b0;
     end else if (flush) begin
       read_waiting_q <= 1'b0;
       active_q <= 1'b0;
-      pipe_q   <= '0;
-      head_q   <= '0;
-      tail_q   <= '0;
-      fill_q   <= '0;
+      pipe_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      fill_q <= '0;
     end else begin
       pipe_q <= {pipe_q[PortReadLat-2:0], read_gnt};
       read_waiting_q <= read_want && !read_gnt && !start &&

@@ -6,15 +6,15 @@ module rpk_expseq_recoder
     input logic clk,
     input logic rst_n,
 
-    input  logic             start,
-    input  logic             binary,  // plain binary digits, no carry
-    input  logic             constant,  // binary, with a product on every digit
-    input  logic             stop,
-    input  logic             wipe,  // zero the word registers
-    input  logic [SpadAw-1:0] base,  // word 0 of the exponent
-    input  logic [BitsW-1:0] ebits,
-    input  logic [ LenW-1:0] ewords,
-    output logic             busy,
+    input  logic              start,
+    input  logic              binary,    // plain binary digits, no carry
+    input  logic              constant,  // binary, with a product on every digit
+    input  logic              stop,
+    input  logic              wipe,      // zero the word registers
+    input  logic [SpadAw-1:0] base,      // word 0 of the exponent
+    input  logic [ BitsW-1:0] ebits,
+    input  logic [  LenW-1:0] ewords,
+    output logic              busy,
 
     // exponent words from the scratchpad
     output logic              read_req,

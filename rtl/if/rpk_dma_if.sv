@@ -2,22 +2,22 @@
 interface rpk_dma_if;
   import rpk_pkg::*;
 
-  dma_cmd_t     cmd;
-  logic         cmd_valid;
-  logic         cmd_ready;
+  dma_cmd_t         cmd;
+  logic             cmd_valid;
+  logic             cmd_ready;
 
-  logic         desc_valid;  // pulse with the whole descriptor
-  logic [511:0] desc_data;
+  logic             desc_valid;  // pulse with the whole descriptor
+  logic     [511:0] desc_data;
 
   // one pulse per command, in command order
-  logic         done;
-  logic         err;  // SLVERR or DECERR seen by this command
-  logic         err_write;
-  logic [1:0]   err_resp;
+  logic             done;
+  logic             err;  // SLVERR or DECERR seen by this command
+  logic             err_write;
+  logic     [  1:0] err_resp;
 
-  logic         abort;  // level, held until idle
-  logic         idle;  // no command queued and no AXI transaction open
-  logic         record_issued;  // AWVALID of a RECORD command has been raised
+  logic             abort;  // level, held until idle
+  logic             idle;  // no command queued and no AXI transaction open
+  logic             record_issued;  // AWVALID of a RECORD command has been raised
 
   modport host(
       output cmd, cmd_valid, abort,

@@ -3,24 +3,24 @@ interface rpk_pair_if;
   import rpk_pkg::*;
 
   // step issue
-  pair_step_t       step;
-  logic             step_valid;
-  logic             step_ready;
+  pair_step_t             step;
+  logic                   step_valid;
+  logic                   step_ready;
 
   // result stream of a plain product sent to DstStream
-  logic             stream_valid;
-  logic             stream_ready;
-  logic [WordW-1:0] stream_data;
+  logic                   stream_valid;
+  logic                   stream_ready;
+  logic       [WordW-1:0] stream_data;
 
   // flush and clear
-  logic             abort;  // pulse, drops every step and output pass
-  logic             clear;  // pulse while idle, zeroes every region, N, n0', T and T-N
+  logic                   abort;  // pulse, drops every step and output pass
+  logic                   clear;  // pulse while idle, zeroes every region, N, n0', T and T-N
 
   // status
-  logic             idle;  // no step, output pass or clear running
-  logic             clearing;  // a clear runs, which no abort cuts short
-  logic [      1:0] busy;  // per instance, until its output pass ends
-  logic [      1:0] product_done;  // pulse per finished product
+  logic                   idle;  // no step, output pass or clear running
+  logic                   clearing;  // a clear runs, which no abort cuts short
+  logic       [      1:0] busy;  // per instance, until its output pass ends
+  logic       [      1:0] product_done;  // pulse per finished product
 
   modport seq(
       output step, step_valid, stream_ready, abort, clear,

@@ -3,11 +3,11 @@ module rpk_mont_pair
   import rpk_pkg::*;
   import rpk_mont_pkg::*;
 (
-    input logic                clk,       // control and operand file
-    input logic          [1:0] mont_clk,  // gated clocks of mont0 and mont1
-    input logic                rst_n,
-          rpk_pair_if.pair     ctl,
-          rpk_buf_if.responder buf_port
+    input logic                      clk,       // control and operand file
+    input logic                [1:0] mont_clk,  // gated clocks of mont0 and mont1
+    input logic                      rst_n,
+          rpk_pair_if.pair           ctl,
+          rpk_buf_if.responder       buf_port
 );
 
   localparam int unsigned Regions = 4;

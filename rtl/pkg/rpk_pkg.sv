@@ -84,24 +84,24 @@ package rpk_pkg;
   // DESCRIPTOR
   // 64 bytes, eight little-endian 64-bit words. Words 6 and 7 are reserved.
   typedef struct packed {
-    logic [63:0]        reserved7;
-    logic [63:0]        reserved6;
-    logic [63:0]        addr_out;
-    logic [63:0]        addr_n;
-    logic [63:0]        addr_b;
-    logic [63:0]        addr_a;
-    logic [15:0]        len_out;
-    logic [15:0]        len_n;
-    logic [15:0]        len_b;
-    logic [15:0]        len_a;
-    logic [2:0]         reserved0c;
-    logic [BitsW-1:0]   ebits;
-    logic [2:0]         reserved0b;
-    logic [BitsW-1:0]   bits;
-    logic [12:0]        reserved0a;
-    logic [SlotW-1:0]   slot;
-    logic [7:0]         flags;
-    logic [7:0]         opcode;
+    logic [63:0]      reserved7;
+    logic [63:0]      reserved6;
+    logic [63:0]      addr_out;
+    logic [63:0]      addr_n;
+    logic [63:0]      addr_b;
+    logic [63:0]      addr_a;
+    logic [15:0]      len_out;
+    logic [15:0]      len_n;
+    logic [15:0]      len_b;
+    logic [15:0]      len_a;
+    logic [2:0]       reserved0c;
+    logic [BitsW-1:0] ebits;
+    logic [2:0]       reserved0b;
+    logic [BitsW-1:0] bits;
+    logic [12:0]      reserved0a;
+    logic [SlotW-1:0] slot;
+    logic [7:0]       flags;
+    logic [7:0]       opcode;
   } desc_t;
 
   // COMPLETION RECORD
@@ -147,11 +147,11 @@ package rpk_pkg;
   // Word 0 of every slot, written by KEY_LOAD after its checks pass.
   typedef struct packed {
     logic [24:0]          reserved3;
-    logic [KeyEbitsW-1:0] ebits;  // RSA: bit length of e
+    logic [KeyEbitsW-1:0] ebits;      // RSA: bit length of e
     logic [8:0]           reserved2;
-    logic [LenW-1:0]      words;  // s of n or of the EXP modulus
+    logic [LenW-1:0]      words;      // s of n or of the EXP modulus
     logic [6:0]           reserved1;
-    logic                 prime;  // EXP: modulus is prime, BLIND allowed
+    logic                 prime;      // EXP: modulus is prime, BLIND allowed
     logic [5:0]           reserved0;
     key_type_e            kind;
   } slot_header_t;
@@ -171,13 +171,13 @@ package rpk_pkg;
 
   // DECODED JOB
   typedef struct packed {
-    opcode_e          opcode;
-    logic [7:0]       flags;
-    logic [SlotW-1:0] slot;
-    logic [BitsW-1:0] bits;
-    logic [LenW-1:0]  words;  // s = ceil(bits / 64)
-    logic [BitsW-1:0] ebits;
-    logic [LenW-1:0]  ewords;  // ceil(ebits / 64)
+    opcode_e              opcode;
+    logic [7:0]           flags;
+    logic [SlotW-1:0]     slot;
+    logic [BitsW-1:0]     bits;
+    logic [LenW-1:0]      words;      // s = ceil(bits / 64)
+    logic [BitsW-1:0]     ebits;
+    logic [LenW-1:0]      ewords;     // ceil(ebits / 64)
     logic [KeyEbitsW-1:0] key_ebits;  // RSA_CRT_PRIV: bit length of the slot's e
   } job_t;
 
@@ -193,9 +193,9 @@ package rpk_pkg;
     dma_op_e           op;
     logic              nonsecure;  // AxPROT[1]
     logic [AxiAw-1:0]  addr;
-    logic [15:0]       len;  // bytes, LOAD and STORE
-    logic [HalfAw-1:0] base;  // first (least significant) word
-    logic [LenW-1:0]   words;  // LOAD zero-fills up to this many words
+    logic [15:0]       len;        // bytes, LOAD and STORE
+    logic [HalfAw-1:0] base;       // first (least significant) word
+    logic [LenW-1:0]   words;      // LOAD zero-fills up to this many words
     logic [127:0]      record;
   } dma_cmd_t;
 
@@ -217,8 +217,8 @@ package rpk_pkg;
   } mont_cfg_t;
 
   typedef struct packed {
-    logic [LenW-1:0] len_a;  // A words, equal to s for a modular product
-    logic [LenW-1:0] len_b;  // B words, plain products only
+    logic [LenW-1:0] len_a;     // A words, equal to s for a modular product
+    logic [LenW-1:0] len_b;     // B words, plain products only
     logic [1:0]      p_region;
     logic [1:0]      q_region;
     mont_cfg_t       mont1;
