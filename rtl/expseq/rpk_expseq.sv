@@ -55,7 +55,11 @@ module rpk_expseq
   logic                          check_q;
   logic       [             1:0] settle_q;
   logic                          exp_zero_q;  // the blinded exponent was zero
-  logic       [      SpadAw-1:0] field_base_q                                      [NumFields];
+  // Formatting is off for this line because the formatter would align the
+  // unpacked dimension with the trailing comments of its group.
+  // verilog_format: off
+  logic       [      SpadAw-1:0] field_base_q     [NumFields];
+  // verilog_format: on
 
   // EXIT
   status_e                       exit_status_q;
@@ -408,7 +412,7 @@ module rpk_expseq
             blind_q <= job.params.flags[FlagBlind];
             verify_q <= job.params.flags[FlagVerify];
             slot_exp_q <= job.params.flags[FlagSlotExp];
-            secret_q      <= (job.params.opcode == OP_MODEXP_SEC) ||
+            secret_q <= (job.params.opcode == OP_MODEXP_SEC) ||
                 (job.params.opcode == OP_RSA_CRT_PRIV);
             top_shift_q <= job.params.bits[BitIdxW-1:0] - 1'b1;
             squarings_s_q <= squarings_of(job.params.words);

@@ -76,7 +76,11 @@ module rpk_expseq_mover
   logic     [      FillW-1:0] in_flight;
 
   // SKID FIFO
-  logic     [      WordW-1:0] fifo_q                                                [Depth];
+  // Formatting is off for this line because the formatter would align the
+  // unpacked dimension with the trailing comments of its group.
+  // verilog_format: off
+  logic     [      WordW-1:0] fifo_q        [Depth];
+  // verilog_format: on
   logic     [       PtrW-1:0] head_q;
   logic     [       PtrW-1:0] tail_q;
   logic     [      FillW-1:0] fill_q;
