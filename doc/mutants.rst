@@ -189,6 +189,10 @@ nowhere or on more than one line, the row prints ``RESULT FAIL mutant_<id>
 line gone`` with the reason, and the row must then be taken out of the
 table by hand as the rule above says. The script never rewrites the table.
 
+When the RTL was brought to the Verible format, rows m34, m35 and m36 were
+re-aligned to the formatted source (line number, and the spacing of the old
+and new text), and their mutations are unchanged.
+
 Result lines
 ~~~~~~~~~~~~
 

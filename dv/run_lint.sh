@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on the shipped file list.
+# Verilator -Wall and slang on the shipped file list, and the Verible format
+# of every .sv file of rtl/.
 set -u
 filelist=$1
 out=$2
@@ -20,6 +21,39 @@ if slang --top rpk_top -f "$filelist" > "$out/slang.log" 2>&1 \
 else
   head -60 "$out/slang.log"
   echo "RESULT FAIL lint_slang"
+  fail=1
+fi
+
+# FORMAT
+# Every .sv file of rtl/ must come back unchanged from the formatter. With
+# --verify the formatter exits 0 on a file it cannot parse, so anything it
+# prints counts as a failure too.
+format_flags=rtl/verible.flags
+format_fail=()
+: > "$out/format.log"
+if ! command -v verible-verilog-format > /dev/null; then
+  echo "verible-verilog-format not found" >> "$out/format.log"
+  format_fail=(no_formatter)
+elif [ ! -f "$format_flags" ]; then
+  echo "$format_flags not found" >> "$out/format.log"
+  format_fail=(no_flags)
+else
+  mapfile -t sources < <(find rtl -name '*.sv' | sort)
+  [ ${#sources[@]} -gt 0 ] || format_fail=(no_sources)
+  for source in "${sources[@]}"; do
+    if ! verible-verilog-format --flagfile="$format_flags" --verify "$source" \
+      > "$out/format.one" 2>&1 || [ -s "$out/format.one" ]; then
+      cat "$out/format.one" >> "$out/format.log"
+      format_fail+=("$source")
+    fi
+  done
+  rm -f "$out/format.one"
+fi
+if [ ${#format_fail[@]} -eq 0 ]; then
+  echo "RESULT PASS lint_format"
+else
+  head -40 "$out/format.log"
+  echo "RESULT FAIL lint_format ${format_fail[*]}"
   fail=1
 fi
 exit $fail
