@@ -48,6 +48,7 @@ ifneq ($(RPK_BLOCKS),)
   export VERILOG_FILES := $(filter-out $(foreach block,$(RPK_BLOCKS),%/$(block).sv),$(VERILOG_FILES))
   export ADDITIONAL_LEFS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block).lef)
   export ADDITIONAL_LIBS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_WC.lib)
+  export ADDITIONAL_GDS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/6_final.gds)
   RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
 endif
 
