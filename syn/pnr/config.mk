@@ -85,6 +85,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold is repaired to 20 ps, so that the small changes from detailed routing
+# keep it positive.
+export HOLD_SLACK_MARGIN = 20
+
 # Setup at WC and hold at each corner, which the stock report merges.
 export POST_FINAL_REPORT_TCL = $(RPK_ROOT)/syn/pnr/corner_report.tcl
 

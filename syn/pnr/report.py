@@ -10,9 +10,9 @@ logs = work / "logs" / "asap7" / unit / variant
 reports = work / "reports" / "asap7" / unit / variant
 results = work / "results" / "asap7" / unit / variant
 
-# Endpoints fed only by a false path. OpenSTA leaves them out of its count
-# today, and they are accepted if it lists them.
-FALSE_PATH_ENDPOINTS = {"rpk_pwr": re.compile(r"u_qreqn_sync\.meta")}
+# Endpoints with no check by intent: the first qreqn synchronizer flop, fed
+# only by a false path, and the gated clock outputs, which are clocks.
+UNCHECKED_ENDPOINTS = {"rpk_pwr": re.compile(r"u_qreqn_sync\.meta|^gclk\[\d+\]$")}
 
 failed = False
 
@@ -106,7 +106,7 @@ for check, name in (("max WC", "setup_wc"), ("min BC", "hold_bc"), ("min WC", "h
     result(name, worst >= 0, f"worst {worst:.1f} ps, total {total:.1f} ps")
 
 if "unconstrained" in sections:
-    allowed = FALSE_PATH_ENDPOINTS.get(unit)
+    allowed = UNCHECKED_ENDPOINTS.get(unit)
     open_ends = [pin for pin in sections["unconstrained"]["unconstrained"]
                  if not (allowed and allowed.search(pin))]
     result("unconstrained", not open_ends,

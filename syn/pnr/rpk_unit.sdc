@@ -19,11 +19,21 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set max_fraction 0.30
 set min_fraction 0.06
 set inputs [all_inputs -no_clocks]
-set outputs [all_outputs]
 
-# On the gated clocks of rpk_pwr the output delay bounds the insertion delay
-# through the clock gates, which the level above must balance. rst_n is
-# timed like any other input, because layout builds its buffer tree.
+# The gated clocks of rpk_pwr leave as clocks. They take no output delay,
+# because the level above builds its clock tree from them and balances
+# their insertion delay, which 6_corners.rpt reports.
+set outputs {}
+foreach port [all_outputs] {
+  if {[string match gclk* [get_name $port]]} {
+    create_generated_clock -name [get_name $port] -source [get_ports clk] -divide_by 1 $port
+  } else {
+    lappend outputs $port
+  }
+}
+
+# rst_n is timed like any other input, because layout builds its buffer
+# tree.
 set_input_delay -clock clk -max [expr {$max_fraction * $clk_period}] $inputs
 set_input_delay -clock clk -min [expr {$min_fraction * $clk_period}] $inputs
 set_output_delay -clock clk -max [expr {$max_fraction * $clk_period}] $outputs
