@@ -603,8 +603,8 @@ Known issues and gaps in these tests:
 * The clear monitor reads the unit buffers, the working half and the read
   data of the four scratchpad banks only. The n0' registers, pipeline
   registers and the DMA buffers are not read. The read data is checked at
-  the record of secret jobs only, so the output of bank 2 after a
-  ``KEY_LOAD`` is not checked.
+  the record of secret jobs only. ``vault_read_data`` checks the vault
+  banks at the records of ``KEY_LOAD`` and ``ZEROIZE`` on its own jobs.
 * The Q-Channel latency limits (8 cycles from a request to the answer and
   from ``qreqn`` high to Q_RUN) are the testbench's. *Ruacana-PKE
   interface* gives the two-flop synchronizer and the one-cycle states but
@@ -1382,6 +1382,8 @@ Some points of the earlier prose list are not cover properties:
 * ``UNSUPPORTED``, which this build never gives, and ``NOT_INVERTIBLE``
   from an RSA blinding factor, which a working TRNG gives with probability
   below 2^-100. The monitor reports an ``UNSUPPORTED`` record as an error.
+  ``blind_zero_words`` forces that ``NOT_INVERTIBLE`` with zero TRNG words
+  and checks its record.
 * An abort on each cycle around the commit point. The monitor cannot see a
   commit point that an abort prevented, so its points are an abort between
   the end of the store and the record, an abort in the first cycle of the
@@ -1409,6 +1411,109 @@ which ``stress`` seeds 50 and 150 do not reach:
        rings run both jobs. After both rings are enabled again, every
        remaining job must run and match the model.
 
+Register, timing and port details
+---------------------------------
+
+These tests close rows of *Ruacana-PKE interface* that no earlier test
+checked on its own. Each runs in well under a minute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``reg_fields``
+     - 301
+     - ``ABORT`` reads 0 without ``PSLVERR``, and writes with bit 0 clear
+       leave the ring enabled and running. ``SIZE`` and ``PROD`` writes with
+       a bit set outside the field give ``PSLVERR`` and change nothing.
+       Reserved bits of the bases, ``IRQ_ENABLE``, ``CTRL``,
+       ``IRQ_STATUS``, ``RING_STATUS``, ``CAPS``, ``STATUS`` and
+       ``IRQ_SUMMARY`` read 0 after all-ones writes. During a job of ring 2,
+       ``STATUS`` reads 0xA from a non-secure access and the ring reads
+       ``ACTIVE``, and ``STATUS`` reads 0 afterwards. Last, every ring is
+       set up above 4 GiB with a 16-entry size, runs a job and has ``DONE``
+       set and enabled, and after a reset of the idle block every ring
+       register, ``IRQ_SUMMARY`` and ``irq`` read their reset values.
+   * - ``record_cycles``
+     - 302
+     - The record's ``cycles`` must equal the first cycle of the record's
+       ``AWVALID`` less the first cycle of the descriptor's ``ARVALID``,
+       plus 4. It runs ``MODMUL``, ``MODEXP_PUB``, ``MODINV``, a decode
+       reject and a descriptor fetch with SLVERR, at a fixed 4-cycle memory
+       and at random latency with 30 % backpressure. Each descriptor must be
+       read once with ``ARLEN`` 3, and each record written once with
+       ``AWLEN`` 0.
+   * - ``halt_race``
+     - 303
+     - A ``CTRL`` write that sets ``ENABLE`` is swept from 3 cycles before to
+       3 cycles after the cycle in which a record SLVERR halts the ring. The
+       ring is disabled once its descriptor has been read, so the write sets
+       ``ENABLE``. At or before that cycle the ring must end ``HALTED`` with
+       ``ENABLE`` clear, and after it enabled and not halted. The halt cycle
+       is found as in ``irq_race``, and every offset must be hit.
+   * - ``slot_decode``
+     - 304
+     - Slots loaded with RSA-576, EXP-128 and the prime EXP-128 key, then
+       jobs that pass the slot checks and fail a later row: ``SLOT_EXP``
+       with ``ebits`` 64, 1 and, on the prime slot with ``BLIND``, 128
+       (``BAD_SIZE``), ``ebits`` with a size mismatch (``SLOT_MISMATCH``
+       first), ``len_a`` and ``len_out`` out of range (``BAD_SIZE``), an
+       output with bit 40 or 63 set, an A that ends above 2^40 - 1 and an
+       empty A with bit 45 set (``BAD_ADDRESS``), and size before address.
+       Jobs with bad lengths and addresses in B and N, which slot jobs do
+       not use, must run. The model must give the status of the decode
+       table, and the record must match the model.
+   * - ``blind_zero_words``
+     - 305
+     - Every TRNG word is 0. ``RSA_CRT_PRIV`` with ``BLIND`` (with and
+       without ``VERIFY``) then has r = 0, which has no inverse mod n, so
+       the job must end with ``NOT_INVERTIBLE``, after its clear and with no
+       output write. ``MODEXP_SEC`` with ``BLIND`` on a prime slot must give
+       the model's result, because x + 0(N - 1) is x. Every word taken must
+       be 0, and a blinded RSA job with normal words runs afterwards. The
+       TRNG model has no knob for chosen words, so the test writes the
+       model's offered word and its splitmix64 state every cycle.
+   * - ``trng_wait``
+     - 306
+     - With a starved source: ``ENTROPY_TIMEOUT`` set from 0 to 20 during a
+       ``MODEXP_SEC`` wait must not end the wait within 300 cycles, and the
+       job must complete ``OK`` when the word comes. Set from 200 to 0 during
+       a wait, the job must end with ``ENTROPY_TIMEOUT`` and take no word.
+       An abort during a wait of 100 cycles, in a ``MODEXP_SEC`` and in an
+       ``RSA_CRT_PRIV`` job with ``BLIND``, must give an ``ABORTED`` record,
+       no output write, no word taken, ``trng_ready`` low and ``ENABLE``
+       clear.
+   * - ``vault_read_data``
+     - 307
+     - In the first cycle of the record's ``AWVALID`` of a ``KEY_LOAD`` of
+       an RSA key and of an EXP key, of a ``KEY_LOAD`` ended by
+       ``KEY_FORMAT`` and of a ``ZEROIZE`` of one slot and of all slots, the
+       read data of banks 2 and 3 must be zero. The banks are read by
+       hierarchical name, so the test does not run at gate level.
+   * - ``qch_psel``
+     - 308
+     - In a granted Q_STOPPED with no work, ``qactive`` must be high in
+       every cycle with ``psel`` high and low again afterwards. A request
+       made while back-to-back APB reads keep ``psel`` high must be denied.
+       A request after the reads is granted, and a job then runs.
+   * - ``qch_doorbell``
+     - 309
+     - A doorbell on an idle ring is swept from 6 cycles before to 10 cycles
+       after the fall of ``qreqn``, with a fixed 4-cycle memory. No AR may be
+       presented in a cycle with ``qacceptn`` low. After a granted request
+       nothing may be read for 64 cycles and ``qactive`` must be high. After
+       the release the job must be fetched once and match the model. The
+       sweep must see both answers.
+
+The ``halt_race`` offsets rest on the same assumption as ``irq_race``,
+that a register write and the ring's own event reach their flops in the
+same way, and ``record_cycles`` reads the first cycle of each valid with
+the same 0.4 ns sampling delay as the race monitor, so both ends of the
+count are seen alike.
+
 Design review cases
 -------------------
 
@@ -1425,8 +1530,9 @@ own. They are covered by the tests below instead.
      - The decode matrix of the host unit bench posts ``MODEXP_SEC`` with
        ``SLOT_EXP`` and ``ebits`` = 1 against every slot kind and expects
        ``BAD_SIZE`` where the slot checks pass. At the top level,
-       ``corner`` posts it against an empty slot only, and ``slot_reject``
-       posts slot exponents with ``ebits`` = 0 only. That a slot exponent
+       ``corner`` posts it against an empty slot, ``slot_reject`` posts
+       slot exponents with ``ebits`` = 0 only, and ``slot_decode`` posts
+       ``ebits`` of 1, 64 and 128 against loaded EXP slots. That a slot exponent
        runs over all s stored words is shown by ``modexp_sec`` on EXP slots
        up to 2,048 bits and by ``modexp_sec_slot`` at 3,072 and 4,096 bits,
        each against the model.
@@ -1441,14 +1547,15 @@ own. They are covered by the tests below instead.
    * - A doorbell after a granted quiescence request
      - ``qch`` writes a doorbell in Q_STOPPED, sees ``qactive`` rise and the
        job run after the release. No test stops ``clk``. That ``psel``
-       alone makes the block not quiet is checked by the host unit bench,
-       and that a request without ``quiet`` is denied by the power-control
-       unit bench.
+       alone makes the block not quiet is checked by the host unit bench
+       and at the top level by ``qch_psel``, and that a request without
+       ``quiet`` is denied by the power-control unit bench.
 
 The abort of an AW that has not been accepted, with a subordinate that waits
 for WVALID, is in ``abort`` and in the DMA unit bench. A ring disabled
 during its job, whose new owner cannot change its security or addresses
-before ``ACTIVE`` falls, is in ``rings``.
+before ``ACTIVE`` falls, is in ``rings``. The request
+during APB transfers, with the clock running, is in ``qch_psel``.
 
 Known issues and gaps
 ---------------------

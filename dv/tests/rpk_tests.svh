@@ -2645,6 +2645,303 @@ class rpk_tests extends rpk_fw;
     fw_finish("doorbell_race");
   endtask
 
+  // REGISTER FIELDS
+  task test_reg_fields();
+    logic [31:0] value;
+    rpk_model_pkg::rpk_job job;
+    longint unsigned start;
+    bit busy_seen = 0;
+    bit done;
+
+    test_start();
+    fw_read_expect(FwRegCaps, 1, 0, {11'b0, 13'd4096, 4'd8, 4'd4}, '1, "CAPS with reserved bits");
+    fw_read_expect(FwRegStatus, 0, 0, 32'h0, '1, "STATUS idle, non-secure read");
+    fw_read_expect(FwRegIrqSummary, 1, 0, 32'h0, '1, "IRQ_SUMMARY idle");
+
+    // ABORT reads 0, and a write with bit 0 clear leaves the ring alone
+    fw_ring_setup(0, 3, 1);
+    fw_read_expect(fw_ring_reg(0, FwAbort), 1, 0, 32'h0, '1, "ABORT read");
+    fw_write_expect(fw_ring_reg(0, FwAbort), 32'h0, 1, 0, "ABORT write of 0");
+    fw_write_expect(fw_ring_reg(0, FwAbort), 32'hffff_fffe, 1, 0, "ABORT write with bit 0 clear");
+    fw_read_expect(fw_ring_reg(0, FwCtrl), 1, 0, 32'h3, '1, "CTRL after ABORT writes of bit 0 clear");
+    fw_post(0, test_small_job());
+    fw_run(0, TestJobTimeout);
+
+    // Reserved bits of SIZE and PROD refuse the write
+    fw_write_expect(fw_ring_reg(0, FwProd), 32'h8000_0001, 1, 1, "PROD with bit 31 set");
+    fw_read_expect(fw_ring_reg(0, FwProd), 1, 0, 32'(fw_prod[0]), '1, "PROD after a refused write");
+    fw_ring_enable(0, 0);
+    fw_write_expect(fw_ring_reg(0, FwSize), 32'h0000_0013, 1, 1, "SIZE with bit 4 set");
+    fw_write_expect(fw_ring_reg(0, FwSize), 32'h8000_0004, 1, 1, "SIZE with bit 31 set");
+    fw_read_expect(fw_ring_reg(0, FwSize), 1, 0, 32'h3, '1, "SIZE after refused writes");
+    fw_read_expect(fw_ring_reg(0, FwCons), 1, 0, 32'(fw_prod[0]), '1,
+                   "CONS after refused SIZE writes");
+
+    // Other reserved bits read 0 and are ignored on writes
+    fw_write_expect(fw_ring_reg(0, FwDescBaseLo), 32'hffff_ffff, 1, 0, "DESC_BASE_LO all ones");
+    fw_read_expect(fw_ring_reg(0, FwDescBaseLo), 1, 0, 32'hffff_ffc0, '1, "DESC_BASE_LO all ones");
+    fw_write_expect(fw_ring_reg(0, FwDescBaseHi), 32'hffff_ff5a, 1, 0, "DESC_BASE_HI all ones");
+    fw_read_expect(fw_ring_reg(0, FwDescBaseHi), 1, 0, 32'h0000_005a, '1, "DESC_BASE_HI bits 31:8");
+    fw_write_expect(fw_ring_reg(0, FwCplBaseLo), 32'hffff_ffff, 1, 0, "CPL_BASE_LO all ones");
+    fw_read_expect(fw_ring_reg(0, FwCplBaseLo), 1, 0, 32'hffff_fff0, '1, "CPL_BASE_LO all ones");
+    fw_write_expect(fw_ring_reg(0, FwCplBaseHi), 32'hffff_ffa5, 1, 0, "CPL_BASE_HI all ones");
+    fw_read_expect(fw_ring_reg(0, FwCplBaseHi), 1, 0, 32'h0000_00a5, '1, "CPL_BASE_HI bits 31:8");
+    fw_write_expect(fw_ring_reg(0, FwIrqEnable), 32'hffff_fffe, 1, 0, "IRQ_ENABLE reserved bits");
+    fw_read_expect(fw_ring_reg(0, FwIrqEnable), 1, 0, 32'h2, '1, "IRQ_ENABLE reserved bits");
+    fw_write_expect(fw_ring_reg(0, FwCtrl), 32'hffff_fffe, 1, 0, "CTRL reserved bits");
+    fw_read_expect(fw_ring_reg(0, FwCtrl), 1, 0, 32'h2, '1, "CTRL reserved bits");
+    fw_write_expect(fw_ring_reg(0, FwIrqStatus), 32'hffff_fffc, 1, 0, "IRQ_STATUS reserved bits");
+    fw_read_expect(fw_ring_reg(0, FwIrqStatus), 1, 0, 32'h1, '1, "IRQ_STATUS reserved bits");
+    fw_read_expect(fw_ring_reg(0, FwRingStatus), 1, 0, 32'h0, 32'hffff_fffb,
+                   "RING_STATUS reserved bits");
+    fw_ring_setup(0, 3, 1);
+
+    // STATUS names the running job's ring, and RING_STATUS shows it ACTIVE
+    fw_ring_setup(2, 3, 0);
+    job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 1024, 64, 1);
+    fw_post(2, job);
+    fw_doorbell(2);
+    start = cycle_now();
+    do begin
+      fw_read(FwRegStatus, value, 0);
+      if (value[1]) begin
+        busy_seen = 1;
+        fw_check(value == 32'h0000_000a, $sformatf(
+                 "STATUS 0x%08h during a job of ring 2, expected 0x0000000a", value));
+        fw_read_expect(fw_ring_reg(2, FwRingStatus), 0, 0, 32'h1, 32'h3,
+                       "RING_STATUS of the running ring");
+        fw_read_expect(fw_ring_reg(0, FwRingStatus), 1, 0, 32'h0, 32'h3,
+                       "RING_STATUS of an idle ring");
+        break;
+      end
+    end while (cycle_now() - start < TestSweepTimeout);
+    fw_check(busy_seen, "STATUS.BUSY never read 1 during a 1,024-bit MODEXP_PUB");
+    fw_wait_ring(2, TestJobTimeout, done);
+    if (done) fw_check_ring(2);
+    test_wait_idle(TestJobTimeout);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h0, '1, "STATUS after the job");
+    fw_read_expect(FwRegIrqSummary, 0, 0, 32'h4, '1, "IRQ_SUMMARY after the ring 2 job");
+
+    // Every register back at its reset value, after each was set
+    for (int ring = 0; ring < 4; ring++) begin
+      fw_ring_setup_at(ring, 64'h00a0_0000_0040 + 64'(ring) * 64'h1_0000,
+                       64'h00b0_0000_0010 + 64'(ring) * 64'h4000, 4, ring % 2 == 0);
+      fw_post(ring, test_small_job());
+      fw_run(ring, TestJobTimeout);
+    end
+    fw_write(FwRegEntropyTimeout, 32'h0000_1234);
+    test_wait_idle(TestJobTimeout);
+    fw_clear_logs("reg_fields");
+    test_reset_under(2, 0, "reg_fields");
+    for (int ring = 0; ring < 4; ring++) begin
+      string where = $sformatf("ring %0d after reset", ring);
+      fw_read_expect(fw_ring_reg(ring, FwDescBaseLo), 1, 0, 32'h0, '1, {where, ": DESC_BASE_LO"});
+      fw_read_expect(fw_ring_reg(ring, FwDescBaseHi), 1, 0, 32'h0, '1, {where, ": DESC_BASE_HI"});
+      fw_read_expect(fw_ring_reg(ring, FwCplBaseLo), 1, 0, 32'h0, '1, {where, ": CPL_BASE_LO"});
+      fw_read_expect(fw_ring_reg(ring, FwCplBaseHi), 1, 0, 32'h0, '1, {where, ": CPL_BASE_HI"});
+      fw_read_expect(fw_ring_reg(ring, FwSize), 1, 0, 32'h2, '1, {where, ": SIZE"});
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, '1, {where, ": CTRL"});
+      fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'h0, '1, {where, ": PROD"});
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'h0, '1, {where, ": CONS"});
+      fw_read_expect(fw_ring_reg(ring, FwIrqStatus), 1, 0, 32'h0, '1, {where, ": IRQ_STATUS"});
+      fw_read_expect(fw_ring_reg(ring, FwIrqEnable), 1, 0, 32'h0, '1, {where, ": IRQ_ENABLE"});
+      fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h4, '1, {where, ": RING_STATUS"});
+      fw_secure[ring] = 0;
+    end
+    fw_read_expect(FwRegIrqSummary, 1, 0, 32'h0, '1, "IRQ_SUMMARY after reset");
+    fw_check(irq_w == 0, "irq high after reset");
+    test_wait_idle(TestSweepTimeout);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h0, '1, "STATUS after the reset sweep");
+    fw_finish("reg_fields");
+  endtask
+
+  // RECORD CYCLE COUNT
+  // First cycle of the descriptor ARVALID and of the record AWVALID, seen
+  // after the drive skew like the race monitor
+  task cycles_watch(longint unsigned desc_addr, longint unsigned record_addr,
+                    output longint unsigned ar_first, output longint unsigned aw_first);
+    longint unsigned start = cycle_now();
+    ar_first = 0;
+    aw_first = 0;
+    while (aw_first == 0 && cycle_now() - start < TestJobTimeout) begin
+      @(posedge clk);
+      #(2 * DriveSkew);
+      if (ar_first == 0 && m_axi_arvalid && 64'(m_axi_araddr) == desc_addr) ar_first = cycle_count;
+      if (m_axi_awvalid && 64'(m_axi_awaddr) == record_addr) aw_first = cycle_count;
+    end
+  endtask
+
+  task test_record_cycles();
+    rpk_model_pkg::byte_q_t bytes;
+    rpk_pkg::record_t record;
+    string kinds[$] = '{"modmul", "modexp_pub", "modinv", "reject", "fetch_error"};
+
+    test_start();
+    fw_ring_setup(0, 3, 1);
+    for (int setting = 0; setting < 2; setting++) begin
+      if (setting == 0) begin
+        u_mem.set_fixed_latency(4);
+        u_mem.set_backpressure(0);
+      end else begin
+        u_mem.set_latency(1, 40);
+        u_mem.set_backpressure(30);
+      end
+      foreach (kinds[k]) begin
+        rpk_model_pkg::rpk_job job;
+        longint unsigned desc_addr = fw_desc_base[0] + 64'(64 * fw_prod[0]);
+        longint unsigned record_addr = fw_cpl_base[0] + 64'(16 * fw_prod[0]);
+        longint unsigned ar_first, aw_first, expected;
+        case (kinds[k])
+          "modmul": job = test_small_job(200);
+          "modexp_pub": job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 256, 64, 0);
+          "modinv": job = test_random_job(8'(rpk_pkg::OP_MODINV), 128, 0, 1);
+          "reject": job = test_reject_base(8'h00);
+          default: begin
+            job = test_small_job(64);
+            job.bus_error = 1;
+            job.bus_write = 0;
+            job.bus_resp = rpk_pkg::RespSlverr;
+            u_mem.add_error(desc_addr, desc_addr + 63, rpk_pkg::RespSlverr, 1, 0);
+          end
+        endcase
+        job.name = {"cycles_", kinds[k]};
+        fw_post(0, job);
+        fork
+          cycles_watch(desc_addr, record_addr, ar_first, aw_first);
+          fw_run(0, TestJobTimeout);
+        join
+        u_mem.clear_errors();
+        fw_mem_read(record_addr, 16, bytes);
+        record = rpk_model_pkg::record_from_bytes(bytes);
+        fw_check(ar_first != 0 && aw_first != 0, $sformatf(
+                 "%s: descriptor ARVALID or record AWVALID not seen", job.name));
+        expected = aw_first - ar_first + 4;
+        fw_check(64'(record.cycles) == expected, $sformatf(
+                 "%s: record cycles %0d, expected %0d (ARVALID %0d, AWVALID %0d)",
+                 job.name,
+                 record.cycles,
+                 expected,
+                 ar_first,
+                 aw_first
+                 ));
+        $display("NOTE record_cycles %s setting %0d: record %0d, ports %0d", job.name, setting,
+                 record.cycles, expected);
+
+        // One 4-beat descriptor read and one single-beat record write
+        begin
+          int fetches = 0, records = 0, bad = 0;
+          foreach (u_mem.ar_log[i])
+          if (u_mem.ar_log[i].addr == desc_addr) begin
+            fetches++;
+            if (u_mem.ar_log[i].len != 3) bad++;
+          end
+          foreach (u_mem.aw_log[i])
+          if (u_mem.aw_log[i].addr == record_addr) begin
+            records++;
+            if (u_mem.aw_log[i].len != 0) bad++;
+          end
+          fw_check(fetches == 1 && records == 1 && bad == 0, $sformatf(
+                   "%s: %0d descriptor reads and %0d record writes, %0d with the wrong length",
+                   job.name, fetches, records, bad));
+        end
+        fw_clear_logs(job.name);
+      end
+    end
+    u_mem.set_latency(1, 16);
+    u_mem.set_backpressure(0);
+    fw_finish("record_cycles");
+  endtask
+
+  // HALT AGAINST ENABLE
+  // One job whose record write gets SLVERR. The ring is disabled once the
+  // descriptor has been read, and a CTRL write that sets ENABLE can be aimed
+  // at `aim` cycles after the record's AW.
+  task halt_race_job(int ring, bit enable_write, longint unsigned aim,
+                     output longint unsigned record_aw, output longint unsigned response,
+                     output longint unsigned access);
+    rpk_model_pkg::rpk_job job = test_small_job();
+    longint unsigned record = fw_cpl_base[ring] + 64'(16 * fw_prod[ring]);
+    longint unsigned doorbell;
+    longint unsigned start;
+    bit done;
+
+    test_wait_idle(TestJobTimeout);
+    race_clear_logs("halt_race");
+    job.name = "halt_race";
+    u_mem.add_error(record, record + 15, rpk_pkg::RespSlverr, 0, 1);
+    fw_post(ring, job);
+    job.doorbell_cycle = cycle_now();
+    race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+    start = cycle_now();
+    while (u_mem.ar_log.size() == 0 && cycle_now() - start < 2_000) wait_cycles(1);
+    fw_write(fw_ring_reg(ring, FwCtrl), {30'b0, fw_secure[ring], 1'b0});
+    race_wait_aw(record, record_aw);
+    access = 0;
+    if (enable_write)
+      race_write_at(record_aw + aim, fw_ring_reg(ring, FwCtrl), {30'b0, fw_secure[ring], 1'b1},
+                    access);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    response = race_record_b(ring, job.index);
+    wait_cycles(8);
+    void'(fw_pending[ring].pop_front());
+    u_mem.clear_errors();
+  endtask
+
+  task test_halt_race();
+    int ring = 0;
+    int seen[7];
+    longint unsigned record_aw, response, access, aim, event_delay, rise;
+    logic [31:0] status, ctrl;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(ring, 3, 1);
+    race_monitor_start();
+    seen = '{default: 0};
+
+    // Reference run from a clear status
+    halt_race_job(ring, 0, 0, record_aw, response, access);
+    rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+    fw_ring_enable(ring, 1);
+    race_calibrate(ring);
+    race_irq_rises = {rise};
+    event_delay = race_event_cycle(response) - response;
+    aim = response + event_delay - record_aw;
+    $display("NOTE halt_race: record B %0d cycles after its AW, halt %0d cycles after B",
+             response - record_aw, event_delay);
+
+    for (int attempt = 0; attempt < 35; attempt++) begin
+      longint relative;
+      int delta = attempt % 7 - 3;
+      if (attempt >= 7 && seen[delta+3] != 0) continue;
+      fw_ring_enable(ring, 1);
+      fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3);
+      halt_race_job(ring, 1, aim + 64'(delta), record_aw, response, access);
+      fw_read(fw_ring_reg(ring, FwRingStatus), status);
+      fw_read(fw_ring_reg(ring, FwCtrl), ctrl);
+      relative = longint'(access) - longint'(response + event_delay);
+      if (relative >= -3 && relative <= 3) seen[int'(relative)+3]++;
+      $display("NOTE halt_race: ENABLE write %0d cycles from the halt, HALTED %0d ENABLE %0d",
+               relative, status[1], ctrl[0]);
+      if (relative <= 0)
+        fw_check(status[1] == 1 && ctrl[0] == 0, $sformatf(
+                 "halt_race: ENABLE write %0d cycles from the halt left HALTED %0d ENABLE %0d",
+                 relative, status[1], ctrl[0]));
+      else
+        fw_check(status[1] == 0 && ctrl[0] == 1, $sformatf(
+                 "halt_race: ENABLE write %0d cycles after the halt left HALTED %0d ENABLE %0d",
+                 relative, status[1], ctrl[0]));
+      fw_read_expect(fw_ring_reg(ring, FwIrqStatus), 1, 0, 32'h2, 32'h3, "halt_race: ERROR set");
+    end
+    for (int k = 0; k < 7; k++)
+    fw_check(seen[k] != 0, $sformatf(
+             "halt_race: no run placed the ENABLE write %0d cycles from the halt", k - 3));
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("halt_race");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -2669,6 +2966,9 @@ task automatic run_test(input string name);
     "secret_bus_error": tests.test_secret_bus_error();
     "irq_race": tests.test_irq_race();
     "doorbell_race": tests.test_doorbell_race();
+    "reg_fields": tests.test_reg_fields();
+    "record_cycles": tests.test_record_cycles();
+    "halt_race": tests.test_halt_race();
     default: begin
       bit found;
       run_test_keys(name, found);

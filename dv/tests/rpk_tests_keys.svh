@@ -1093,6 +1093,82 @@ class rpk_tests_keys extends rpk_tests;
     fw_finish("key_scoreboard");
   endtask
 
+  // VAULT READ DATA AT THE RECORD
+  // Read data of banks 2 and 3 in the first cycle of the record's AWVALID
+  logic [63:0] key_record_rdata[2];
+  bit key_record_seen;
+  int key_rdata_busy;  // cycles before the record with vault read data nonzero
+
+  task key_watch_record_rdata(longint unsigned record_addr);
+    longint unsigned start = cycle_now();
+    key_record_seen = 0;
+    key_rdata_busy = 0;
+    while (cycle_now() - start < KeysLoadTimeout) begin
+      @(posedge clk);
+      #(2 * DriveSkew);
+      // The netlist keeps no bank names, so the check fails at gate level
+`ifdef RPK_GLS
+      key_record_rdata[0] = '1;
+      key_record_rdata[1] = '1;
+`else
+      key_record_rdata[0] = dut.u_spad.g_bank[2].u_ram.rdata;
+      key_record_rdata[1] = dut.u_spad.g_bank[3].u_ram.rdata;
+`endif
+      if (m_axi_awvalid && 64'(m_axi_awaddr) == record_addr) begin
+        key_record_seen = 1;
+        return;
+      end
+      if (key_record_rdata[0] != '0 || key_record_rdata[1] != '0) key_rdata_busy++;
+    end
+  endtask
+
+  function void key_check_record_rdata(string what);
+    fw_check(key_record_seen && key_record_rdata[0] == '0 && key_record_rdata[1] == '0, $sformatf(
+             "%s: vault read data %016h %016h at the record AW (record seen %0d)",
+             what,
+             key_record_rdata[0],
+             key_record_rdata[1],
+             key_record_seen
+             ));
+  endfunction
+
+  task test_vault_read_data();
+    rpk_key rsa_keys[$], exp_keys[$];
+    rpk_key rsa, exp_key;
+    bit [63:0] words[$];
+    logic [7:0] status;
+    string steps[$] = '{"load_rsa", "load_exp", "load_short", "zeroize_one", "zeroize_all"};
+
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    key_setup();
+    rsa = keys_find(rsa_keys, "rsa576_0");
+    exp_key = keys_find(exp_keys, "exp128_0");
+    foreach (steps[i]) begin
+      longint unsigned record = fw_cpl_base[0] + 64'(16 * fw_prod[0]);
+      fork
+        key_watch_record_rdata(record);
+        case (steps[i])
+          "load_rsa": key_load(0, 1, rsa, status);
+          "load_exp": key_load(0, 2, exp_key, status);
+          "load_short": begin
+            key_stream(exp_key, words);
+            key_load_stream(0, 3, exp_key, words, 1, status);
+          end
+          "zeroize_one": zeroize(0, 1, 0, status);
+          default: zeroize(0, 0, 1, status);
+        endcase
+      join
+      fw_check(status == ((steps[i] == "load_short") ? 8'(rpk_pkg::ST_KEY_FORMAT) :
+                          8'(rpk_pkg::ST_OK)), $sformatf(
+               "vault_read_data %s: status %s", steps[i], rpk_model_pkg::status_name(status)));
+      key_check_record_rdata(steps[i]);
+      $display("NOTE vault_read_data %s: vault read data nonzero in %0d cycles before the record",
+               steps[i], key_rdata_busy);
+    end
+    fw_finish("vault_read_data");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -1108,6 +1184,7 @@ task automatic run_test_keys(input string name, output bit found);
     "slot_reject": tests.test_slot_reject();
     "zeroize": tests.test_zeroize();
     "key_scoreboard": tests.test_key_scoreboard();
+    "vault_read_data": tests.test_vault_read_data();
     default: found = 0;
   endcase
 endtask

@@ -786,6 +786,173 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_finish("clear_bus_error");
   endtask
 
+  // APB TRANSFERS AND QUIESCENCE
+  // Back-to-back reads keep psel high from one transfer to the next
+  bit power_apb_loop_on = 0;
+  int power_apb_cycles = 0;  // cycles seen with psel high
+  int power_apb_inactive = 0;  // of those, cycles with qactive low
+
+  task power_apb_loop(int reads);
+    logic [31:0] value;
+    bit slverr;
+    for (int i = 0; i < reads && power_apb_loop_on; i++) apb_read(FwRegId, 1, value, slverr);
+  endtask
+
+  task power_watch_qactive();
+    while (power_apb_loop_on) begin
+      @(posedge clk);
+      #(2 * DriveSkew);
+      if (psel) begin
+        power_apb_cycles++;
+        if (!qactive) power_apb_inactive++;
+      end
+    end
+  endtask
+
+  task power_apb_burst(int reads, string where);
+    power_apb_cycles = 0;
+    power_apb_inactive = 0;
+    power_apb_loop_on = 1;
+    fork
+      power_watch_qactive();
+    join_none
+    wait_cycles(1);
+    power_apb_loop(reads);
+    power_apb_loop_on = 0;
+    @(posedge clk);
+    fw_check(power_apb_cycles >= 2 * reads && power_apb_inactive == 0, $sformatf(
+             "%s: qactive low in %0d of %0d cycles with psel high", where, power_apb_inactive,
+             power_apb_cycles));
+  endtask
+
+  task test_qch_psel();
+    rpk_model_pkg::rpk_job job;
+    bit done;
+
+    test_start();
+    wait_cycles(64);
+
+    // Quiet block in Q_STOPPED: qactive follows psel
+    power_request(1, "qch_psel idle");
+    wait_cycles(PowerGateSettle);
+    fw_check(!qactive, "qch_psel: qactive high in Q_STOPPED with no work and psel low");
+    power_apb_burst(4, "qch_psel in Q_STOPPED");
+    wait_cycles(2);
+    fw_check(!qactive, "qch_psel: qactive high after the APB reads in Q_STOPPED");
+    power_release("qch_psel idle");
+
+    // A request while psel stays high is denied
+    wait_cycles(16);
+    power_apb_cycles = 0;
+    power_apb_inactive = 0;
+    power_apb_loop_on = 1;
+    fork
+      power_watch_qactive();
+      begin
+        power_apb_loop(40);
+        power_apb_loop_on = 0;
+      end
+      begin
+        wait_cycles(6);
+        power_request(0, "qch_psel during APB reads");
+      end
+    join
+    fw_check(power_apb_inactive == 0, $sformatf(
+             "qch_psel: qactive low in %0d of %0d cycles with psel high", power_apb_inactive,
+             power_apb_cycles));
+    power_release("qch_psel during APB reads");
+
+    // Quiet again, then a job
+    wait_cycles(16);
+    power_request(1, "qch_psel after the reads");
+    power_release("qch_psel after the reads");
+    fw_ring_setup(0, 3, 1);
+    job = test_small_job(200);
+    fw_post(0, job);
+    fw_run(0, TestJobTimeout);
+    fw_finish("qch_psel");
+  endtask
+
+  // DOORBELL AROUND A REQUEST
+  // A doorbell on an idle ring is swept across the fall of qreqn. Whatever
+  // the answer, no read may be issued while qacceptn is low, and the job
+  // must run once after the release.
+  bit power_watch_reads_on = 0;
+  int power_reads_stopped = 0;
+
+  task power_watch_reads();
+    while (power_watch_reads_on) begin
+      @(posedge clk);
+      #(2 * DriveSkew);
+      if (rst_n && m_axi_arvalid && !qacceptn) power_reads_stopped++;
+    end
+  endtask
+
+  task test_qch_doorbell();
+    rpk_model_pkg::rpk_job job;
+    int answers[2] = '{0, 0};
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(0, 4, 1);
+    power_watch_reads_on = 1;
+    fork
+      power_watch_reads();
+    join_none
+
+    for (int offset = -6; offset <= 10; offset++) begin
+      string where = $sformatf("qch_doorbell offset %0d", offset);
+      bit accepted = 0;
+      bit done;
+      test_wait_idle(TestJobTimeout);
+      wait_cycles(40);
+      fw_clear_logs(where);
+      job = test_small_job(64);
+      job.name = where;
+      fw_post(0, job);
+      fork
+        begin
+          if (offset < 0) begin
+            fw_doorbell(0);
+            wait_cycles(-offset);
+          end
+          u_qch.request(accepted);
+        end
+        begin
+          if (offset >= 0) begin
+            while (qreqn) @(posedge clk);
+            wait_cycles(offset);
+            fw_doorbell(0);
+          end
+        end
+      join
+      answers[accepted]++;
+
+      if (accepted) begin
+        wait_cycles(64);
+        fw_check(u_mem.ar_log.size() == 0, $sformatf(
+                 "%s: %0d reads issued in Q_STOPPED", where, u_mem.ar_log.size()));
+        fw_check(qactive, {where, ": qactive low in Q_STOPPED with a doorbell waiting"});
+      end
+      $display("NOTE %s: request %s, %0d reads before the release", where,
+               accepted ? "accepted" : "denied", u_mem.ar_log.size());
+      power_release(where);
+      fw_wait_ring(0, TestJobTimeout, done);
+      test_wait_idle(TestJobTimeout);
+      race_once(0, job.index, where);
+      if (done) fw_check_ring(0);
+      else fw_pending[0].delete();
+    end
+    power_watch_reads_on = 0;
+    fw_check(power_reads_stopped == 0, $sformatf(
+             "qch_doorbell: ARVALID high in %0d cycles with qacceptn low", power_reads_stopped));
+    fw_check(answers[0] > 0 && answers[1] > 0, $sformatf(
+             "qch_doorbell: %0d denials and %0d accepts, the sweep must see both", answers[0],
+             answers[1]));
+    u_mem.set_latency(1, 16);
+    fw_finish("qch_doorbell");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -800,6 +967,8 @@ task automatic run_test_power(input string name, output bit found);
     "clear_abort": tests.test_clear_abort();
     "clear_abort_public": tests.test_clear_abort_public();
     "clear_bus_error": tests.test_clear_bus_error();
+    "qch_psel": tests.test_qch_psel();
+    "qch_doorbell": tests.test_qch_doorbell();
     default: found = 0;
   endcase
 endtask

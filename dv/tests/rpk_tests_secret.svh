@@ -967,6 +967,290 @@ class rpk_tests_secret extends rpk_tests_keys;
     fw_finish("constant_time");
   endtask
 
+  // DECODE CHECKS ON LOADED SLOTS
+  // The slot matches the opcode and bits, so the size and address rows of
+  // the decode table are the first that can fail
+  task sec_decode_run(rpk_model_pkg::rpk_job job, rpk_pkg::status_e expected,
+                      longint unsigned budget);
+    sec_run(0, job, budget);
+    fw_check(job.predicted.status == 8'(expected), $sformatf(
+             "%s: model predicts %s, the decode table gives %s",
+             job.name,
+             rpk_model_pkg::status_name(job.predicted.status),
+             rpk_model_pkg::status_name(8'(expected))
+             ));
+  endtask
+
+  task test_slot_decode();
+    rpk_key rsa, exp_key, prime;
+    rpk_model_pkg::byte_q_t m, padded;
+    rpk_model_pkg::rpk_job job;
+    int rsa_slot, exp_slot, prime_slot;
+    longint unsigned budget = sec_job_budget(576) * 2;
+    logic [7:0] op_sec = 8'(rpk_pkg::OP_MODEXP_SEC);
+    logic [7:0] op_rsa = 8'(rpk_pkg::OP_RSA_CRT_PRIV);
+
+    sec_setup(20_000_000);
+    rsa = sec_named("rsa576_0");
+    exp_key = sec_named("exp128_0");
+    prime = sec_named("prime128");
+    if (rsa == null || exp_key == null || prime == null) begin
+      fw_finish("slot_decode");
+      return;
+    end
+    sec_load(0, rsa, rsa_slot);
+    sec_load(0, exp_key, exp_slot);
+    sec_load(0, prime, prime_slot);
+
+    // EXP slot: ebits must be 0
+    sec_message(exp_key, "random", m);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_ebits_64", 1);
+    job.desc.ebits = 64;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_ebits_1", 1);
+    job.desc.ebits = 1;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    sec_message(prime, "random", m);
+    job = sec_slot_job(op_sec, prime_slot, prime, m, 8'h01, "slot_exp_blind_ebits_128", 1);
+    job.desc.ebits = 128;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    sec_message(exp_key, "random", m);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_ebits_and_bits", 1);
+    job.desc.ebits = 64;
+    job.desc.bits = 13'd200;
+    sec_decode_run(job, rpk_pkg::ST_SLOT_MISMATCH, budget);
+
+    // EXP slot: lengths and addresses of A and the output
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_len_out_short", 1);
+    job.desc.len_out = 16'd15;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_len_out_long", 1);
+    job.desc.len_out = 16'd17;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    padded = m;
+    padded.push_front(8'h00);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, padded, 8'h00, "slot_exp_len_a_long", 1);
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_addr_out_bit40", 1);
+    job.desc.addr_out = job.desc.addr_out | 64'h0000_0100_0000_0000;
+    sec_decode_run(job, rpk_pkg::ST_BAD_ADDRESS, budget);
+    job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, "slot_exp_unused_b_n", 1);
+    job.desc.len_b = 16'h1000;
+    job.desc.addr_b = 64'hffff_ffff_ffff_f000;
+    job.desc.len_n = 16'h0000;
+    job.desc.addr_n = 64'h8000_0000_0000_0000;
+    sec_decode_run(job, rpk_pkg::ST_OK, budget);
+
+    // RSA slot: lengths and addresses of A and the output
+    sec_message(rsa, "random", m);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_len_out_short", 1);
+    job.desc.len_out = 16'd71;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_len_out_long", 1);
+    job.desc.len_out = 16'd73;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    padded = m;
+    padded.push_front(8'h00);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, padded, 8'h02, "slot_rsa_len_a_long", 1);
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_size_before_address", 1);
+    job.desc.len_out = 16'd73;
+    job.desc.addr_out = 64'h8000_0000_0000_0000;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_addr_a_last_byte", 1);
+    job.desc.addr_a = 64'h0000_00ff_ffff_ffd8;
+    sec_decode_run(job, rpk_pkg::ST_BAD_ADDRESS, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_addr_out_bit63", 1);
+    job.desc.addr_out = job.desc.addr_out | 64'h8000_0000_0000_0000;
+    sec_decode_run(job, rpk_pkg::ST_BAD_ADDRESS, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_empty_a_bit45", 1);
+    job.desc.len_a = 16'd0;
+    job.desc.addr_a = 64'h0000_2000_0000_0000;
+    sec_decode_run(job, rpk_pkg::ST_BAD_ADDRESS, budget);
+    job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h02, "slot_rsa_unused_b_n", 1);
+    job.desc.len_a = 16'd0;
+    job.desc.len_b = 16'hffff;
+    job.desc.addr_b = 64'h0000_0100_0000_0000;
+    job.desc.len_n = 16'h1000;
+    job.desc.addr_n = 64'hffff_ffff_ffff_ffff;
+    sec_decode_run(job, rpk_pkg::ST_OK, budget);
+    fw_finish("slot_decode");
+  endtask
+
+  // BLINDING FACTORS OF ZERO
+  // Every TRNG word is 0 while this runs. The model draws its next word
+  // from splitmix64, whose output is 0 when the state after the step is 0.
+  bit sec_zero_words = 0;
+
+  task sec_force_zero_words();
+    while (sec_zero_words) begin
+      drive_slot();
+      u_trng.data = '0;
+      u_trng.rng_state = 64'h61c8_8646_80b5_83eb;
+      @(posedge clk);
+    end
+  endtask
+
+  function void sec_check_zero_words(string name);
+    int nonzero = 0;
+    foreach (u_trng.words_taken[i]) if (u_trng.words_taken[i] != '0) nonzero++;
+    fw_check(u_trng.words_taken.size() > 0 && nonzero == 0, $sformatf(
+             "%s: %0d TRNG words taken, %0d of them nonzero", name, u_trng.words_taken.size(),
+             nonzero));
+  endfunction
+
+  task test_blind_zero_words();
+    rpk_key rsa, prime;
+    rpk_model_pkg::byte_q_t m;
+    rpk_model_pkg::rpk_job job;
+    int rsa_slot, prime_slot;
+    longint unsigned budget = sec_job_budget(576) * 2;
+
+    sec_setup(20_000_000);
+    rsa = sec_named("rsa576_0");
+    prime = sec_named("prime128");
+    if (rsa == null || prime == null) begin
+      fw_finish("blind_zero_words");
+      return;
+    end
+    sec_load(0, rsa, rsa_slot);
+    sec_load(0, prime, prime_slot);
+
+    sec_zero_words = 1;
+    fork
+      sec_force_zero_words();
+    join_none
+    wait_cycles(4);
+
+    // r = 0 has no inverse mod n
+    for (int f = 0; f < 2; f++) begin
+      logic [7:0] flags = (f == 0) ? 8'h01 : 8'h03;
+      sec_message(rsa, "random", m);
+      job = sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, flags, $sformatf(
+                         "zero_words_rsa_flags%0d", flags));
+      sec_run(0, job, budget, 8'(rpk_pkg::ST_NOT_INVERTIBLE));
+      sec_check_zero_words(job.name);
+    end
+
+    // x + 0(N - 1) is x, so the exponent blinding alone changes nothing
+    sec_message(prime, "random", m);
+    job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
+                       "zero_word_sec_blind");
+    sec_run(0, job, budget);
+    sec_check_zero_words(job.name);
+
+    sec_zero_words = 0;
+    wait_cycles(4);
+    sec_message(rsa, "random", m);
+    sec_run(0, sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, 8'h03,
+                            "after_zero_words_rsa"), budget);
+    fw_finish("blind_zero_words");
+  endtask
+
+  // TRNG WAITS
+  task test_trng_wait();
+    rpk_key rsa, prime;
+    rpk_model_pkg::byte_q_t m;
+    rpk_model_pkg::rpk_job job;
+    int rsa_slot, prime_slot;
+    bit seen;
+    longint unsigned budget = sec_job_budget(576) * 2;
+
+    sec_setup(20_000_000);
+    rsa = sec_named("rsa576_0");
+    prime = sec_named("prime128");
+    if (rsa == null || prime == null) begin
+      fw_finish("trng_wait");
+      return;
+    end
+    sec_load(0, rsa, rsa_slot);
+    sec_load(0, prime, prime_slot);
+    u_trng.set_starve(1);
+    sec_trng_drain(prime_slot, prime, budget, "wait_drain_start");
+
+    // A timeout written during a wait does not reach the running job
+    fw_write(SecRegEntropyTimeout, 32'h0);
+    sec_message(prime, "random", m);
+    job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
+                       "timeout_set_in_wait");
+    sec_job_done = 0;
+    fork
+      begin
+        sec_run(0, job, budget);
+        sec_job_done = 1;
+      end
+      begin
+        sec_wait_starved(4, seen);
+        fw_write(SecRegEntropyTimeout, 32'd20);
+        sec_wait_starved(300, seen);
+        fw_check(seen, {job.name, ": the wait ended within 300 cycles of ENTROPY_TIMEOUT = 20"});
+        u_trng.set_starve(0);
+      end
+    join
+    u_trng.set_starve(1);
+    sec_trng_drain(prime_slot, prime, budget, "wait_drain_1");
+
+    // A timeout cleared during a wait still ends the running job
+    fw_write(SecRegEntropyTimeout, 32'd200);
+    job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
+                       "timeout_cleared_in_wait");
+    sec_job_done = 0;
+    fork
+      begin
+        sec_run(0, job, budget, 8'(rpk_pkg::ST_ENTROPY_TIMEOUT));
+        sec_job_done = 1;
+      end
+      begin
+        sec_wait_starved(4, seen);
+        fw_write(SecRegEntropyTimeout, 32'h0);
+        // A job that kept waiting gets its word, so it ends and the test fails
+        sec_wait_starved(2_000, seen);
+        if (seen) u_trng.set_starve(0);
+      end
+    join
+    fw_check(u_trng.words_taken.size() == 0, $sformatf(
+             "%s: %0d TRNG words taken", job.name, u_trng.words_taken.size()));
+    u_trng.set_starve(1);
+    sec_trng_drain(prime_slot, prime, budget, "wait_drain_2");
+
+    // An abort ends a wait
+    fw_write(SecRegEntropyTimeout, 32'h0);
+    for (int kind = 0; kind < 2; kind++) begin
+      if (kind == 0) begin
+        sec_message(prime, "random", m);
+        job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
+                           "abort_in_wait_sec");
+      end else begin
+        sec_message(rsa, "random", m);
+        job = sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, 8'h03,
+                           "abort_in_wait_rsa");
+      end
+      sec_job_done = 0;
+      fork
+        begin
+          sec_run(0, job, budget, 8'(rpk_pkg::ST_ABORTED));
+          sec_job_done = 1;
+        end
+        begin
+          sec_wait_starved(100, seen);
+          fw_check(seen, {job.name, ": trng_ready not held for 100 cycles while starved"});
+          fw_write(fw_ring_reg(0, FwAbort), 32'h1);
+        end
+      join
+      fw_check(!trng_ready, {job.name, ": trng_ready high after the ABORTED record"});
+      fw_check(u_trng.words_taken.size() == 0, $sformatf(
+               "%s: %0d TRNG words taken", job.name, u_trng.words_taken.size()));
+      fw_read_expect(fw_ring_reg(0, FwCtrl), 1, 0, 32'h2, 32'h3, {job.name, ": CTRL after the abort"});
+      fw_ring_enable(0, 1);
+    end
+
+    u_trng.set_starve(0);
+    sec_message(rsa, "random", m);
+    sec_run(0, sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, 8'h03,
+                            "after_waits_rsa"), budget);
+    fw_finish("trng_wait");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -981,6 +1265,9 @@ task automatic run_test_secret(input string name, output bit found);
     "trng": tests.test_trng();
     "rsa2048_cycles": tests.test_rsa2048_cycles();
     "constant_time": tests.test_constant_time();
+    "slot_decode": tests.test_slot_decode();
+    "blind_zero_words": tests.test_blind_zero_words();
+    "trng_wait": tests.test_trng_wait();
     default: found = 0;
   endcase
 endtask
