@@ -1490,9 +1490,13 @@ checked on its own. Each runs in well under a minute.
      - 307
      - In the first cycle of the record's ``AWVALID`` of a ``KEY_LOAD`` of
        an RSA key and of an EXP key, of a ``KEY_LOAD`` ended by
-       ``KEY_FORMAT`` and of a ``ZEROIZE`` of one slot and of all slots, the
-       read data of banks 2 and 3 must be zero. The banks are read by
-       hierarchical name, so the test does not run at gate level.
+       ``KEY_FORMAT``, of a ``KEY_LOAD`` over the full RSA slot and of a
+       ``ZEROIZE`` of one slot and of all slots, the read data of banks 2
+       and 3 must be zero. The load over the full slot must show nonzero
+       read data before its record, which shows that the check can see a
+       key word, and the new key must then read back from the vault and run
+       a job. The banks are read by hierarchical name, so the test fails at
+       gate level.
    * - ``qch_psel``
      - 308
      - In a granted Q_STOPPED with no work, ``qactive`` must be high in

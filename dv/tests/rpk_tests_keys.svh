@@ -1134,16 +1134,18 @@ class rpk_tests_keys extends rpk_tests;
 
   task test_vault_read_data();
     rpk_key rsa_keys[$], exp_keys[$];
-    rpk_key rsa, exp_key;
+    rpk_key rsa, exp_key, replacement;
     bit [63:0] words[$];
     logic [7:0] status;
-    string steps[$] = '{"load_rsa", "load_exp", "load_short", "zeroize_one", "zeroize_all"};
+    string steps[$] = '{"load_rsa", "load_exp", "load_short", "reload_full", "zeroize_one",
+                        "zeroize_all"};
 
     keys_read("keys_rsa.txt", rsa_keys);
     keys_read("keys_exp.txt", exp_keys);
     key_setup();
     rsa = keys_find(rsa_keys, "rsa576_0");
     exp_key = keys_find(exp_keys, "exp128_0");
+    replacement = keys_find(exp_keys, "exp190_0");
     foreach (steps[i]) begin
       longint unsigned record = fw_cpl_base[0] + 64'(16 * fw_prod[0]);
       fork
@@ -1155,6 +1157,7 @@ class rpk_tests_keys extends rpk_tests;
             key_stream(exp_key, words);
             key_load_stream(0, 3, exp_key, words, 1, status);
           end
+          "reload_full": key_load(0, 1, replacement, status);
           "zeroize_one": zeroize(0, 1, 0, status);
           default: zeroize(0, 0, 1, status);
         endcase
@@ -1165,6 +1168,16 @@ class rpk_tests_keys extends rpk_tests;
       key_check_record_rdata(steps[i]);
       $display("NOTE vault_read_data %s: vault read data nonzero in %0d cycles before the record",
                steps[i], key_rdata_busy);
+
+      // Writes over a full slot put its old words on the read data, so this
+      // step shows that the check can see a key word
+      if (steps[i] == "reload_full") begin
+        fw_check(key_rdata_busy > 0, "vault_read_data reload_full: vault read data never nonzero");
+        if (status == 8'(rpk_pkg::ST_OK)) begin
+          key_check_vault(1, replacement, "after a KEY_LOAD over a full slot");
+          key_use(0, 1);
+        end
+      end
     end
     fw_finish("vault_read_data");
   endtask
