@@ -52,6 +52,12 @@ ifneq ($(RPK_BLOCKS),)
   RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
 endif
 
+# The macro placer finds no partition for the pair's two large blocks, so
+# the pair's macros are placed by a script.
+ifeq ($(RPK_UNIT),rpk_mont_pair)
+  export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_mont_pair.tcl
+endif
+
 # POWER GRID
 # Each level routes below the layer on which its parent's straps run, so the
 # straps pass over it: rpk_mont_mul64 routes up to M5 under the platform's
