@@ -48,7 +48,14 @@ ifneq ($(RPK_BLOCKS),)
   export VERILOG_FILES := $(filter-out $(foreach block,$(RPK_BLOCKS),%/$(block).sv),$(VERILOG_FILES))
   export ADDITIONAL_LEFS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block).lef)
   export ADDITIONAL_LIBS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_WC.lib)
+  export ADDITIONAL_GDS += $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/6_final.gds)
   RPK_BLOCK_BC_LIBS = $(foreach block,$(RPK_BLOCKS),$(WORK_HOME)/results/asap7/$(block)/base/$(block)_BC.lib)
+endif
+
+# The macro placer finds no partition for the pair's two large blocks, so
+# the pair's macros are placed by a script.
+ifeq ($(RPK_UNIT),rpk_mont_pair)
+  export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_mont_pair.tcl
 endif
 
 # POWER GRID
@@ -83,6 +90,10 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired to 20 ps, so that the small changes from detailed routing
+# keep it positive.
+export HOLD_SLACK_MARGIN = 20
 
 # Setup at WC and hold at each corner, which the stock report merges.
 export POST_FINAL_REPORT_TCL = $(RPK_ROOT)/syn/pnr/corner_report.tcl
