@@ -341,7 +341,10 @@ Assertions
   staging register zero while it is empty, only zeros written to
   ``ZeroRow`` of the vault banks, scrub reads only of ``ZeroRow`` and never
   together with another source, and a zero bank output after every scrub
-  read.
+  read,
+* zero write data on every bank in every cycle without a write, so that a
+  key word left in the sequencer's mover is never on a working bank's data
+  pins during a read.
 
 Unit testbench
 --------------

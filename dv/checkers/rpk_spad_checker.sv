@@ -44,6 +44,7 @@ module rpk_spad_checker
     input logic [1:0][BankAw-1:0] vault_addr,  // banks 2 and 3
     input logic [1:0][WordW-1:0] vault_wdata,
     input logic [1:0][BankAw-1:0] work_addr,  // banks 0 and 1
+    input logic [1:0][WordW-1:0] work_wdata,
     input logic [NumBanks-1:0][WordW-1:0] bank_rdata,
     input logic [NumBanks-1:0] scrub_read,
     input logic [NumBanks-1:0] sweep_banks,
@@ -224,6 +225,8 @@ module rpk_spad_checker
     a_scrub_work_row :
     assert property (@(posedge clk) disable iff (!rst_n)
         scrub_read[w] |-> bank_ce[w] && !bank_we[w] && work_addr[w] == ZeroRow);
+    a_work_wdata_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_we[w] |-> work_wdata[w] == '0);
   end
 
   for (genvar v = 0; v < 2; v++) begin : g_vault
@@ -233,6 +236,8 @@ module rpk_spad_checker
     a_scrub_row :
     assert property (@(posedge clk) disable iff (!rst_n)
         scrub_read[2+v] |-> bank_ce[2+v] && !bank_we[2+v] && vault_addr[v] == ZeroRow);
+    a_vault_wdata_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_we[2+v] |-> vault_wdata[v] == '0);
   end
 
   // SWEEPS
@@ -308,6 +313,7 @@ bind rpk_spad rpk_spad_checker u_spad_checker (
     .vault_addr     (bank_addr[3:2]),
     .vault_wdata    (bank_wdata[3:2]),
     .work_addr      (bank_addr[1:0]),
+    .work_wdata     (bank_wdata[1:0]),
     .bank_rdata     (bank_rdata),
     .scrub_read     (scrub_read),
     .sweep_banks    (sweep_banks),

@@ -141,6 +141,7 @@ module rpk_expseq_ladder
       next_q    <= '0;
     end else if (advance && word_end) begin
       current_q <= next_valid_q ? next_q : read_data;
+      if (next_valid_q && fill) next_q <= read_data;
     end else begin
       if (advance) current_q <= current_q << 1;
       if (fill && !current_valid_q) current_q <= first_q ? top_word : read_data;

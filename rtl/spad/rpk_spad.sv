@@ -443,6 +443,8 @@ module rpk_spad
       assign sweep_end = sweep_banks[b] && sweep_last;
       assign scrub_read[b] = latch_dirty_q && !sweep_banks[b] && !seq_hit[b] && !dma_hit[b];
 
+      // Write data is zero on a read, as in the vault banks. The mover's
+      // write data can hold a key word from its last vault transfer.
       always_comb begin
         bank_ce[b] = sweep_banks[b] || seq_hit[b] || dma_hit[b] || scrub_read[b];
         bank_we[b] = sweep_banks[b] || (seq_hit[b] && seq_port.we) || (dma_hit[b] && dma_port.we);
@@ -451,10 +453,10 @@ module rpk_spad
           bank_wdata[b] = '0;
         end else if (seq_hit[b]) begin
           bank_addr[b]  = seq_bank_addr;
-          bank_wdata[b] = seq_port.wdata;
+          bank_wdata[b] = seq_port.we ? seq_port.wdata : '0;
         end else if (dma_hit[b]) begin
           bank_addr[b]  = dma_bank_addr;
-          bank_wdata[b] = dma_port.wdata;
+          bank_wdata[b] = dma_port.we ? dma_port.wdata : '0;
         end else begin
           bank_addr[b]  = ZeroRow;
           bank_wdata[b] = '0;
