@@ -7,6 +7,7 @@ BITS ?= 0
 SEED ?= 1
 JOBS ?= $(shell nproc)
 UNIT ?=
+GLS_STEPS ?=
 VERILATOR ?= verilator
 
 RTL_F := rtl/rpk.f
@@ -83,9 +84,10 @@ formal:
 	@TMPDIR=/tmp bash dv/formal/run.sh $(BUILD)/formal
 
 # GATE-LEVEL CHECKS
-# Runs on the netlist of make synth.
+# Runs on the netlist of make synth. GLS_STEPS picks some of reset, netlist,
+# tb and tests, in that order.
 gls:
-	@TMPDIR=/tmp bash syn/gls/run.sh $(BUILD)
+	@TMPDIR=/tmp bash syn/gls/run.sh $(BUILD) $(GLS_STEPS)
 
 # LAYOUT
 # Every laid-out unit in turn, or UNIT=<module> alone.

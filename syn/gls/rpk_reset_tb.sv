@@ -105,11 +105,13 @@ module rpk_reset_tb;
   // In the first cycle after reset every control output must still be known.
   task automatic check(input string name, input logic value, input logic expected,
                        input bit in_reset);
-    if (in_reset ? value !== expected : $isunknown(value)) begin
+    if (in_reset && value !== expected) begin
       errors++;
-      $display("ERROR: %s is %b %s", name, value,
-               in_reset ? $sformatf("in the last reset cycle, expected %b", expected) :
-                          string'("in the first cycle after reset"));
+      $display("ERROR: %s is %b in the last reset cycle, expected %b", name, value, expected);
+    end
+    if (!in_reset && $isunknown(value)) begin
+      errors++;
+      $display("ERROR: %s is %b in the first cycle after reset", name, value);
     end
   endtask
 
