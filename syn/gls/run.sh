@@ -89,9 +89,11 @@ fi
 
 # TOP-LEVEL TESTBENCH ON THE NETLIST
 # The testbench leaves out its monitors of internal signals with RPK_GLS,
-# and the bound unit checkers are not compiled. Every generated file is
-# compiled alone and without optimization, because grouped files or -Os take
-# hours and gigabytes per compiler on a model of this size.
+# and the bound unit checkers are not compiled. The DFG optimizer is off,
+# which takes an eighth off the memory of Verilator and does not slow a
+# netlist model. Every generated file is compiled alone and at -O0, because
+# the few large grouped files of the default build, and -Os, take many
+# times longer to compile on a model of this size.
 bin=$out/tb/Vrpk_tb
 if want tb; then
   if [ ! -f "$flat" ]; then
@@ -102,7 +104,7 @@ if want tb; then
   rm -rf "$out/tb"
   mkdir -p "$out/tb"
   if ! (cd "$root" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
-      -Wno-style -j "$jobs" --output-groups 0 --x-assign unique --x-initial unique -O2 \
+      -Wno-style -j "$jobs" --output-groups 0 --x-assign unique --x-initial unique -O2 -fno-dfg \
       --top-module rpk_tb -Mdir "$out/tb" -o Vrpk_tb --timescale 1ns/1ps -DRPK_GLS \
       -Idv/tb -Idv/tests -Idv/model rtl/pkg/rpk_pkg.sv "$flat" \
       "$gls_dir/ICGx1_ASAP7_75t_R.v" $macros -f dv/dv.f "$root/dv/model/rpk_bn_dpi.c" \
