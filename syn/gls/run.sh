@@ -139,8 +139,17 @@ run_test() {
   return 1
 }
 
+# The two tests run side by side, because each is slow at gate level.
 if want tests; then
-  run_test doc_example 0 1 || status=1
-  run_test rsa_crt_priv 128 201 || status=1
+  pids=()
+  for test in "doc_example 0 1" "rsa_crt_priv 128 201"; do
+    set -- $test
+    run_test "$@" > "$out/result_$1.txt" 2>&1 &
+    pids+=($!)
+  done
+  for pid in "${pids[@]}"; do
+    wait "$pid" || status=1
+  done
+  cat "$out/result_doc_example.txt" "$out/result_rsa_crt_priv.txt"
 fi
 exit $status
