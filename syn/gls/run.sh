@@ -93,7 +93,7 @@ fi
 # which takes an eighth off the memory of Verilator and does not slow a
 # netlist model. Every generated file is compiled alone and at -O0, because
 # the few large grouped files of the default build, and -Os, take many
-# times longer to compile on a model of this size.
+# times longer to compile on a netlist model.
 bin=$out/tb/Vrpk_tb
 if want tb; then
   if [ ! -f "$flat" ]; then
