@@ -129,8 +129,8 @@ of 750 ps maximum and -50 ps minimum and a 4 fF load.
        functional clock stopped.
 
 The false path from ``qreqn`` leaves the data pin of the first ``rpk_sync``
-flop without a constraint, so ``check_setup`` reports exactly that one
-unconstrained endpoint.
+flop without a constraint. ``check_setup`` also lists ``m_axi_bready``,
+which depends only on ``rst_n``, so it reports two unconstrained endpoints.
 
 Paths are grouped as ``in2out`` (input to output), ``in2reg`` (input to
 flop or macro), ``reg2out`` (flop or macro to output) and ``clk`` (flop or
@@ -195,6 +195,11 @@ Flow settings
   The same file gives ``fakeram`` and ``fakeregfile``, whose power pins
   are on M4, the platform's M4 to M5 macro grid, because a connection from
   M5 or M6 would not reach them.
+* A unit that places blocks merges each block's final GDS
+  (``ADDITIONAL_GDS``). The pair's macros are placed by
+  ``syn/pnr/macros_rpk_mont_pair.tcl``.
+* ``HOLD_SLACK_MARGIN = 20``. Hold is repaired to 20 ps, so that the small
+  changes from detailed routing leave it positive.
 * ``SKIP_INCREMENTAL_REPAIR = 1``, to avoid the DRT-9419 stop of detailed
   routing that a far-missed clock can cause.
 * ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/corner_report.tcl`` on the
@@ -212,7 +217,7 @@ macros. The flow keeps only modules above its minimum size of 1,000 gate
 equivalents, so the few glue cells of ``rpk_host`` and all of ``rpk_pwr``
 land in ``rpk_top``. The host row is the sum of its three submodules, and
 the power row is the unit's own synthesis in the layout flow. The flow's
-total is 230,840 cells, against 209,132 from ``make synth``, which flattens
+total is 230,840 cells, against 208,953 from ``make synth``, which flattens
 the design and maps it with its own ``abc`` script.
 
 .. list-table::
@@ -318,9 +323,10 @@ endpoints 115 ps short of hold at BC after clock tree synthesis, a far side
 with no clock tree, and stopped at the resizer's buffer limit. The same
 6 percent apply to every unit.
 
-Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. On the
-gated clock outputs of ``rpk_pwr`` the output delay bounds the insertion
-delay through the clock gates, which the level above has to balance.
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. The
+gated clock outputs of ``rpk_pwr`` (``gclk``) are generated clocks of
+``clk`` and take no output delay, because they are clocks. The level above
+builds its clock trees from them and balances their insertion delay.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +365,7 @@ Checks
      - any hold slack at BC or at WC is negative
    * - ``pnr_<unit>_unconstrained``
      - OpenSTA lists an unconstrained endpoint other than the ``qreqn``
-       synchronizer
+       synchronizer and the gated clock outputs of ``rpk_pwr``
 
 A failing path is fixed in the RTL, not by a slower clock or a new
 exception.
@@ -370,7 +376,8 @@ Layout results
 Each row is one run of ``make pnr UNIT=<unit>``. Cells are the standard
 cells of the final layout (buffers, clock tree and tap cells included,
 fillers not). Slacks are from ``6_corners.rpt``, and run time and peak
-memory (largest process) from ``/usr/bin/time`` around the flow.
+memory (largest process) from ``/usr/bin/time`` around the flow, with the
+flow on five cores beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -397,39 +404,63 @@ memory (largest process) from ``/usr/bin/time`` around the flow.
      - +13.6 / +59.7
      - 0
      - 0
-     - 34 min
-     - 8,177 MiB
+     - 40 min
+     - 8,423 MiB
    * - ``rpk_mont``
-     - two ``rpk_mont_mul64`` blocks
-     - 31,224
+     - two ``rpk_mont_mul64`` blocks, as a block
+     - 33,043
      - 4
-     - 55,127
-     - 40.8 %
-     - +286.5 / 0
-     - +22.3 / +48.7
+     - 55,229
+     - 41.0 %
+     - +403.3 / 0
+     - +10.4 / +41.9
      - 0
      - 0
-     - 56 min
-     - 14,173 MiB
+     - 91 min
+     - 14,469 MiB
+   * - ``rpk_pwr``
+     - whole
+     - 229
+     - 0
+     - 51
+     - 48.1 %
+     - +710.4 / 0
+     - +15.8 / +78.6
+     - 0
+     - 0
+     - 5 min
+     - 1,199 MiB
 
-``rpk_mont_mul64`` passes every check. ``rpk_mont`` routed every net with
-no DRC violation and meets setup and hold, but the flow stopped in its
-final report on the power grid check (``[ERROR PSM-0069] Check
-connectivity failed on VDD``): the VDD and VSS pins of its two
-``fakeregfile_64x64`` macros, on M4, were left unconnected. Its slacks in
-the table come from ``corner_report.tcl`` run by hand on the final database
-and its extracted parasitics, and its cell count from the flow's cell
-report without fillers, because the report step wrote no metrics. In the
-run of ``make pnr`` its ``finish``, ``corner_report`` and slack checks
-failed.
+``rpk_mont_mul64``, ``rpk_mont`` and ``rpk_pwr`` pass every check of
+``syn/pnr/report.py``. Two of these runs predate later changes to the
+layout settings:
 
-The cause is the platform's grid for parents of blocks, which connects
-every macro on M5 and M6. That reaches the M5 ring of a block but not the
-M4 pins of the SRAM macros. ``syn/pnr/pdn_parent.tcl`` now gives the blocks
-that grid and the SRAM macros the platform's M4 to M5 macro grid. In a
-floorplan of ``rpk_mont`` made with it, ``check_power_grid -floorplanning``
-finds every shape of VDD and VSS connected, macros included. The full
-layout has not been rerun with it.
+* ``rpk_mont_mul64`` and ``rpk_mont`` were laid out before hold was
+  repaired to a 20 ps margin (``HOLD_SLACK_MARGIN``), with the repair
+  target at 0 ps. Both met hold without it.
+* The GDS merge of ``rpk_mont`` stopped because the multiplier's GDS was not
+  among the merged files. ``config.mk`` now adds every block's final GDS to
+  ``ADDITIONAL_GDS``, and the merge and the abstract were then run again on
+  the finished layout (the flow's ``do-gds`` and ``do-generate_abstract``
+  targets). Every check in the table comes from the full run.
+
+The first run of ``rpk_pwr`` failed hold at both corners. Its gated clock
+outputs were timed as data against the minimum output delay, which asks
+for 150 ps after the edge where the clock gate delivers about 60 ps, and
+``pwr.hold`` missed by 0.55 ps after detailed routing. The gated clocks are
+now generated clocks with no output delay, and hold is repaired to 20 ps.
+
+The first run of ``rpk_spad`` stopped in clock tree synthesis. The hold
+repair found 1,006 endpoints short of hold, worst -270 ps, all on the SRAM
+macros' data, address and enable pins fed from input ports, and stopped at
+the resizer's buffer limit (``[ERROR RSZ-0060] Max buffer count
+reached``). The 16 macros span a 175 um die, and the clock reaches their
+pins 303 ps after the edge at BC, 161 ps of it in the wire from the ``clk``
+pin at the die edge to the root buffer. A path from an input port to a macro
+has only a buffer and the port multiplexer, so it arrives at about 200 ps
+against the 353 ps that hold needs. The 6 percent minimum input delay
+stands for a far-side clock tree that ends at 150 ps, which this unit's
+own tree does not match. No change has been made yet.
 
 Earlier runs of ``rpk_mont`` found two other faults, both fixed. The first
 stopped in the power grid step (``[ERROR PDN-0006] VSS on M6 is blocked by
@@ -438,8 +469,12 @@ out with the flat grid and routing up to M7. The second stopped in clock
 tree synthesis with 1,776 input endpoints short of hold, which led to the
 minimum boundary delay described under Constraints.
 
-``rpk_mont_pair``, ``rpk_addinv``, ``rpk_dma``, ``rpk_host``,
-``rpk_expseq``, ``rpk_spad`` and ``rpk_pwr`` have no layout figures yet.
+The first run of ``rpk_mont_pair`` stopped in macro placement (``[ERROR
+MPL-0045] Cannot find a balanced partitioning for the clusters``) with its
+two 239 um blocks, so its macros are now placed by
+``syn/pnr/macros_rpk_mont_pair.tcl``.
+
+PAIRROW
 
 Gate-level checks
 -----------------

@@ -63,8 +63,9 @@ record. One clock (400 MHz target on ASAP7), one synchronous reset.
   `mont1` in the same step, and C*D^-1 at the end. It reruns in plain binary
   when D is not invertible.
 - FIOS Montgomery multipliers built from 16x16 pieces with a three-stage
-  compressor, an own quotient multiplier, a constant-time final subtraction,
-  a result bypass between back-to-back products and a plain-product mode.
+  compressor, a separate quotient multiplier, a constant-time final
+  subtraction, a result bypass between back-to-back products and a
+  plain-product mode.
 - Constant-time modular add, subtract, compare, R^2 mod N, n0' by Newton
   iteration and binary extended GCD with a fixed iteration count.
 - 128-bit AXI4 manager with up to eight reads and eight writes in flight,
@@ -127,7 +128,7 @@ OpenSSL's libcrypto for the reference model.
 | Modular product, s = 32 | 1,064 | 1,046 | `make cycles` |
 | Modular product, s = 48 | 2,344 | 2,326 | `make cycles` |
 | Modular product, s = 64 | 4,136 | 4,118 | `make cycles` |
-| Modular product, s = 1 | quotient-chain bound | 23 | `make cycles` |
+| Modular product, s = 1 | s^2 + about 40 (41) | 23 | `make cycles` |
 | Accumulator products, 500 random 2,048-bit exponents | mean at most 0.36m | 0.3334m | `make test`, `make cycles` |
 | RSA-2048 CRT with BLIND and VERIFY, 100-cycle reads, doorbell to record AW | at most 750,000 cycles | 686,671 (record count 686,669) | `make test` (`rsa2048_cycles`), `make cycles` |
 | Constant time, `RSA_CRT_PRIV` at 1,024 bits with BLIND and VERIFY, 200 keys and messages | one cycle count | 151,308 cycles in every job | `make test` (`constant_time`, compared across shards), `make cycles` |
@@ -148,36 +149,51 @@ Verification and layout figures:
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,718 s (28.6 min) on 8 cores, 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`), both 367 passed and 0 failed | `.ci/run` |
 | Layout of `rpk_mont_mul64` at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +297.9 ps, hold +13.6 ps (BC) and +59.7 ps (WC), 0 DRC, 27,231 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
+| Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) | the same | setup +403.3 ps, hold +10.4 ps (BC) and +41.9 ps (WC), 0 DRC, 33,043 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` |
+| Layout of `rpk_pwr` | the same | setup +710.4 ps, hold +15.8 ps (BC) and +78.6 ps (WC), 0 DRC, 229 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
+PAIRROW| Layout of `rpk_spad` | the same | stopped in clock tree synthesis, 1,006 input-to-macro endpoints short of hold, worst -270 ps | `make pnr UNIT=rpk_spad` |
+| Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) |
+| Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) |
 
-Job cycles from `make cycles` (random memory latency, seed 1, the largest
-record count of each size, from the descriptor fetch request to the record's
-AW):
+Job cycles and multiplier products from `make cycles` (random memory
+latency, seed 1, from the descriptor fetch request to the record's AW; the
+largest cycle and product counts of the OK jobs of each size):
 
-| Opcode | 1,024 bits | 2,048 bits | 3,072 bits | 4,096 bits |
-|---|---|---|---|---|
-| `MODMUL` | 6,714 | 19,283 | 36,116 | 67,948 |
-| `MODINV` | 45,324 | 156,065 | 332,332 | 574,144 |
+| Opcode | Bits | Jobs | Cycles, largest | `mont0` products | `mont1` products |
+|---|---|---|---|---|---|
+| `MODMUL` | 1,024 | 4 | 6,714 | 12 | 0 |
+| `MODMUL` | 2,048 | 7 | 19,283 | 13 | 0 |
+| `MODMUL` | 3,072 | 5 | 36,116 | 12 | 0 |
+| `MODMUL` | 4,096 | 5 | 67,948 | 14 | 0 |
+| `MODEXP_PUB` | 1,024 | 4 | 71,278 | 80 | 30 |
+| `MODEXP_PUB` | 2,048 | 6 | 245,081 | 79 | 15 |
+| `MODEXP_PUB` | 3,072 | 4 | 523,828 | 78 | 23 |
+| `MODEXP_PUB` | 4,096 | 4 | 921,554 | 81 | 22 |
+| `MODINV` | 1,024 | 3 | 45,324 | 0 | 0 |
+| `MODINV` | 2,048 | 6 | 156,065 | 0 | 0 |
+| `MODINV` | 3,072 | 4 | 332,332 | 0 | 0 |
+| `MODINV` | 4,096 | 4 | 574,144 | 0 | 0 |
+
+The `MODEXP_PUB` jobs of the test have exponents of random length, so
+their counts vary with the exponent as well as the size.
 
 Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
-corner, 400 MHz, before placement, setup only, ideal clock). The run was made
-on this build before its last two changes to the host's job sequencing (a
-unit clear after a failed operand load, and a record held until that clear
-ends) and before the fixes R24 to R26 and R30 of the design review (a cycle
-counter that stops between jobs, scrub reads of the working banks, a
-`trng_ready` masked in the timeout cycle and a sweep wait that an abort
-holds). These add a few gates of control logic and were not resynthesized:
+corner, 400 MHz, before placement, setup only, ideal clock). The run was
+made before the last three RTL fixes (zero write data on scratchpad reads,
+the DMA commit point cleared by an abort, and the ladder's word buffer),
+which add a few gates and were not resynthesized:
 
 | Item | Value |
 |---|---|
-| Cells | 209,840 |
-| Area | 42,119 um^2, macros included |
-| Flops | 18,354 |
+| Cells | 208,953 |
+| Area | 42,017 um^2, macros included |
+| Flops | 18,356 |
 | Macros | 16 `fakeram_256x64`, 15 `fakeregfile_64x64` |
-| Worst setup slack, flop to flop | +639.9 ps |
-| Worst setup slack, input to flop | +390.7 ps |
-| Worst setup slack, input to output | +274.2 ps |
-| Worst setup slack, flop to output | +961.3 ps |
-| FIOS carry recurrence (`k_q` to `k_q`) | +966.3 ps |
+| Worst setup slack, flop to flop | +626.4 ps |
+| Worst setup slack, input to flop | +331.9 ps |
+| Worst setup slack, input to output | +202.4 ps |
+| Worst setup slack, flop to output | +843.3 ps |
+| FIOS carry recurrence (`k_q` to `k_q`) | +745.1 ps |
 | Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
 
 OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
@@ -192,26 +208,25 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-- Layout (`make pnr`) passes every check for `rpk_mont_mul64` only (see
-  the layout section of the synthesis note). `rpk_mont`, with the two
-  multipliers as blocks, routed with no DRC violation, setup slack
-  +286.5 ps at WC and hold slack +22.3 ps (BC) and +48.7 ps (WC), but its
-  two `fakeregfile_64x64` macros were left off the power grid, so the
-  flow's final report failed. The grid file that fixes this connects every
-  shape in a floorplan of `rpk_mont`, but the full layout has not been
-  rerun. `rpk_mont_pair`, `rpk_addinv`, `rpk_dma`, `rpk_host`,
-  `rpk_expseq`, `rpk_spad` and `rpk_pwr` have no finished layout.
-- The gate-level tests `gls_doc_example` and `gls_rsa_crt_priv` of
-  `make gls` have no result: the Verilator build of the testbench on the
-  flattened netlist needs about 7 GB in its front end alone and was not
-  run to the end. The reset check `gls_reset` passed on a netlist made
-  before the fixes R24 to R26 and R30 of the design review, and was not
-  rerun.
-- The figures of `make synth` above predate the last host changes and the
-  fixes R24 to R26 and R30 of the design review, which add a few gates of
-  control logic. They are from synthesis only, before placement, at the
-  slow corner, setup only, with ideal clocks. Some register arrays inside
-  the units are mapped to flops rather than register-file macros.
+- Layout (`make pnr`) passes every check for `rpk_mont_mul64`, `rpk_mont`
+  and `rpk_pwr` only (see the layout section of the synthesis note).
+  `rpk_mont_mul64` and `rpk_mont` were laid out before the hold repair
+  margin of 20 ps was set. PAIRTEXT`rpk_spad` stopped in
+  clock tree synthesis on 1,006 hold endpoints from its input ports to
+  the SRAM macros (worst -270 ps), because its macros' clock arrives
+  303 ps after the edge at BC against the 150 ps minimum input delay of
+  the boundary rule. `rpk_expseq`, `rpk_host`, `rpk_dma` and `rpk_addinv`
+  have no finished layout. Release 1.0 is therefore not declared.
+- The figures of `make synth` above predate the last three RTL fixes. They
+  are from synthesis only, before placement, at the slow corner, setup
+  only, with ideal clocks. Some register arrays inside the units are
+  mapped to flops rather than register-file macros.
+- Payload registers that load together with a valid flag have no reset:
+  the DMA's command and burst counters, the pair's step configuration, the
+  output-pass registers of `rpk_mont` and the W-channel `WLAST` register.
+  Each is read only while its valid flag, which is reset, is set, but
+  `m_axi_wlast` is unknown after reset until the first W beat, which AXI
+  allows while `WVALID` is low.
 - Each laid-out unit is timed alone, with 30 percent of the period given
   to the far side of every port. Paths between units are not timed
   together, because there is no layout of the top level.
@@ -255,6 +270,13 @@ weakness. A failing test that is listed as a known issue carries
   whose result depends on the blinding factor.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
+- No test stops `clk` after a granted Q-Channel request. A doorbell in
+  Q_STOPPED is tested with `clk` running. A job that starts in the single
+  Q_REQUEST cycle is not aimed at, so the rule that none does is not tested
+  on its own.
+- Every add/inv command of the micro-program is waited for before the next
+  one is issued, which the sequencer's done flag relies on. This was read
+  in the routine table and is not asserted.
 
 ### Behaviour
 
@@ -267,8 +289,10 @@ weakness. A failing test that is listed as a known issue carries
 - A plain product's low words leave with the output pass after the last
   outer iteration, not as each outer iteration finishes. The results are the
   same.
-- Below s = 11 a modular product takes 12s + 11 cycles (11 per outer
-  iteration), one cycle per iteration above the plan's estimate of 2L + 2.
+- Below s = 11 a modular product takes 12s + 11 cycles, because no outer
+  iteration is shorter than the 11-cycle quotient chain. At s = 4 to 8 this
+  is 3 to 7 cycles above s^2 + 40. `make cycles` measures s = 1, 16, 32, 48
+  and 64.
 - The record's cycle count adds the DMA's fixed delay from a RECORD command
   to its AWVALID (`RecordAwDelay`). A host checker assertion fails every test
   if the DMA's delay changes.
