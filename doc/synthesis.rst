@@ -499,7 +499,10 @@ the platform's model and the wrapper's behavioral model, and a read of the
   A single X fails the check (``gls_reset``).
 * For Verilator, Yosys reads the cell libraries with
   ``read_liberty -ignore_miss_func``, flattens the netlist into the cell
-  functions and writes it out. The clock gate has only a Liberty
+  functions and writes it out. Every net except the ports and the flop
+  outputs gets a short internal name, which halved Verilator's memory on
+  ``rpk_mont_mul64`` (1,024 MB against 462 MB), and every cell instance
+  keeps its name. The clock gate has only a Liberty
   statetable, so it keeps its own small model, ``ICGx1_ASAP7_75t_R.v``,
   because the platform's model is built on a UDP table that Verilator does
   not read. The top-level testbench is built on that netlist with
@@ -515,10 +518,19 @@ are not compiled. The key scoreboard watches only ports and stays in. The
 key tests read the vault through the four macro models of each bank. The
 normal build is unchanged.
 
-The reset check passes (``make gls``, ``gls_reset``). The Verilator build
-of the testbench on the flattened netlist needs about 7 GB in the
-Verilator front end alone, and ``gls_doc_example`` and
-``gls_rsa_crt_priv`` have no result yet.
+Verilator runs with ``-fno-dfg`` and ``--output-groups 0``, and every
+generated file is compiled alone at ``-O0``, because the default grouping
+at ``-Os`` had not compiled after 20 minutes. ``make gls GLS_STEPS="..."``
+runs a subset of the steps ``reset``, ``netlist``, ``tb`` and ``tests``, in
+that order, and the two tests run side by side.
+
+All three checks pass on the netlist of the ``make synth`` run in the
+README (``make gls``: ``gls_reset``, ``gls_doc_example`` and
+``gls_rsa_crt_priv``, the last with 27 jobs in 270,000 cycles). One whole
+run took 24 minutes on three cores shared with other jobs, with 3.2 GB in
+its largest process, 2.78 GB of it in Verilator. A copy of the reset check
+with no clock edge in reset fails on ``qactive`` and ``irq`` at X, so the
+check can fail.
 
 Limits
 ------
