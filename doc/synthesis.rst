@@ -474,7 +474,8 @@ MPL-0045] Cannot find a balanced partitioning for the clusters``) with its
 two 239 um blocks, so its macros are now placed by
 ``syn/pnr/macros_rpk_mont_pair.tcl``.
 
-PAIRROW
+The second run, with the macros placed by script, was still routing when
+these figures were written.
 
 Gate-level checks
 -----------------

@@ -103,7 +103,7 @@ counts as one failure.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/rpk.f`. Waivers with their reasons are in `rtl/rpk.vlt`. |
+| `make lint` | Verilator `-Wall` and slang on `rtl/rpk.f`, and `verible-verilog-format --verify` on every RTL file with the flags of `rtl/verible.flags`. Waivers with their reasons are in `rtl/rpk.vlt`. |
 | `make test` | Every unit testbench, then every line of `dv/tests/test_list.txt` on the top-level testbench, `nproc` tests at a time, longest first. The last step compares the cycle counts of all `constant_time` shards of each opcode and size. |
 | `make sim T=doc_example` | One test, with a pass/fail line per job. `BITS=` and `SEED=` select the size and seed. |
 | `make cycles` | Product times, job cycles and product counts next to the targets. |
@@ -115,10 +115,10 @@ counts as one failure.
 | `make pnr`, `make pnr UNIT=<module>` | Layout of every unit, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check. Needs `FLOW_HOME`. Not part of CI. |
 | `make gls` | The gate-level reset check in Icarus and the gate-level top-level tests in Verilator, on the netlist of `make synth`. Not part of CI. |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with the
-abc, btor and smtbmc engines and Yices, eqy, OpenSTA, Icarus Verilog (gate level),
-the OpenROAD flow (layout), Python 3 with the cryptography package, and
-OpenSSL's libcrypto for the reference model.
+Tools: Verilator 5.052, slang, Verible's formatter, Yosys with read_slang,
+SymbiYosys with the abc, btor and smtbmc engines and Yices, eqy, OpenSTA,
+Icarus Verilog (gate level), the OpenROAD flow (layout), Python 3 with the
+cryptography package, and OpenSSL's libcrypto for the reference model.
 
 ## Measured results
 
@@ -151,7 +151,7 @@ Verification and layout figures:
 | Layout of `rpk_mont_mul64` at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +297.9 ps, hold +13.6 ps (BC) and +59.7 ps (WC), 0 DRC, 27,231 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 | Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) | the same | setup +403.3 ps, hold +10.4 ps (BC) and +41.9 ps (WC), 0 DRC, 33,043 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` |
 | Layout of `rpk_pwr` | the same | setup +710.4 ps, hold +15.8 ps (BC) and +78.6 ps (WC), 0 DRC, 229 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
-PAIRROW| Layout of `rpk_spad` | the same | stopped in clock tree synthesis, 1,006 input-to-macro endpoints short of hold, worst -270 ps | `make pnr UNIT=rpk_spad` |
+| Layout of `rpk_spad` | the same | stopped in clock tree synthesis, 1,006 input-to-macro endpoints short of hold, worst -270 ps | `make pnr UNIT=rpk_spad` |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) |
 | Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) |
 
@@ -211,7 +211,9 @@ weakness. A failing test that is listed as a known issue carries
 - Layout (`make pnr`) passes every check for `rpk_mont_mul64`, `rpk_mont`
   and `rpk_pwr` only (see the layout section of the synthesis note).
   `rpk_mont_mul64` and `rpk_mont` were laid out before the hold repair
-  margin of 20 ps was set. PAIRTEXT`rpk_spad` stopped in
+  margin of 20 ps was set. `rpk_mont_pair` has no finished layout: its first run stopped in macro
+  placement, and its second, with the macros placed by script, was still
+  routing when these figures were written. `rpk_spad` stopped in
   clock tree synthesis on 1,006 hold endpoints from its input ports to
   the SRAM macros (worst -270 ps), because its macros' clock arrives
   303 ps after the edge at BC against the 150 ps minimum input delay of
