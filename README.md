@@ -157,7 +157,8 @@ Verification and layout figures:
 
 Job cycles and multiplier products from `make cycles` (random memory
 latency, seed 1, from the descriptor fetch request to the record's AW; the
-largest cycle and product counts of the OK jobs of each size):
+largest cycle and product counts of the OK jobs of each size). The run was
+made on the tree before the last three RTL fixes:
 
 | Opcode | Bits | Jobs | Cycles, largest | `mont0` products | `mont1` products |
 |---|---|---|---|---|---|
