@@ -114,9 +114,7 @@ address counts from the first cycle of its VALID until its last R beat or its
 B response.
 
 ``record_issued`` is asserted in the first cycle of the RECORD's AWVALID and
-stays asserted until the next command is accepted or an abort arrives. The
-abort clears it so that a job aborted before its first command was taken
-does not see the record of the job before it.
+stays asserted until the next command is accepted.
 
 Alignment
 ---------

@@ -452,7 +452,7 @@ module rpk_dma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_seen_q <= 1'b0;
-    end else if (accept || abort) begin
+    end else if (accept) begin
       record_seen_q <= 1'b0;
     end else if (record_presented) begin
       record_seen_q <= 1'b1;

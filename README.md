@@ -158,7 +158,7 @@ Verification and layout figures:
 Job cycles and multiplier products from `make cycles` (random memory
 latency, seed 1, from the descriptor fetch request to the record's AW; the
 largest cycle and product counts of the OK jobs of each size). The run was
-made on the tree before the last three RTL fixes:
+made on the tree before the last two RTL fixes:
 
 | Opcode | Bits | Jobs | Cycles, largest | `mont0` products | `mont1` products |
 |---|---|---|---|---|---|
@@ -180,8 +180,8 @@ their counts vary with the exponent as well as the size.
 
 Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
 corner, 400 MHz, before placement, setup only, ideal clock). The run was
-made before the last three RTL fixes (zero write data on scratchpad reads,
-the DMA commit point cleared by an abort, and the ladder's word buffer),
+made before the last two RTL fixes (zero write data on scratchpad reads,
+and the ladder's word buffer),
 which add a few gates and were not resynthesized:
 
 | Item | Value |
@@ -220,7 +220,7 @@ weakness. A failing test that is listed as a known issue carries
   303 ps after the edge at BC against the 150 ps minimum input delay of
   the boundary rule. `rpk_expseq`, `rpk_host`, `rpk_dma` and `rpk_addinv`
   have no finished layout. Release 1.0 is therefore not declared.
-- The figures of `make synth` above predate the last three RTL fixes. They
+- The figures of `make synth` above predate the last two RTL fixes. They
   are from synthesis only, before placement, at the slow corner, setup
   only, with ideal clocks. Some register arrays inside the units are
   mapped to flops rather than register-file macros.
@@ -299,6 +299,15 @@ weakness. A failing test that is listed as a known issue carries
 - The record's cycle count adds the DMA's fixed delay from a RECORD command
   to its AWVALID (`RecordAwDelay`). A host checker assertion fails every test
   if the DMA's delay changes.
+- The DMA's `record_issued`, which the host reads as the commit point of
+  a job, stays high from a record until the next command is accepted. A
+  job aborted in the cycle its descriptor fetch is first presented takes no
+  command before its `ABORTED` record, so in the cycle that record is
+  accepted the flag still shows the previous job's record. The abort is
+  already taken then, so nothing changes. Clearing the flag on an abort
+  failed the ring-order checker's rule that the flag holds until the next
+  command (`doorbell_race`, seed 52), which the ring proof also assumes,
+  so it was left as it is.
 - An abort that lands after the scheduler picked a job but before its
   descriptor was read still ends the job with an `ABORTED` record, so the
   descriptor counts as consumed without having been read.
