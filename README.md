@@ -137,7 +137,10 @@ cryptography package, and OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Verification and layout figures:
+Verification and layout figures. The coverage, proof, mutant and `.ci/run`
+rows come from the run of `.ci/run` on the build before this one, which had
+ten fewer tests and none of the last RTL changes (the tied A-operand port of
+`rpk_mont`, the two fixes and the Verible formatting):
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
