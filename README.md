@@ -137,15 +137,19 @@ cryptography package, and OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Verification and layout figures. The coverage, proof, mutant and `.ci/run`
-rows come from the run of `.ci/run` on the build before this one, which had
-ten fewer tests and none of the last RTL changes (the tied A-operand port of
-`rpk_mont`, the two fixes and the Verible formatting):
+Verification and layout figures. The coverage and proof rows come from a
+run of `.ci/run` on this build before its last two commits, which moved the
+sequencer's coverage exclusions to the lines of the formatted source and
+changed documents; the coverage report was then run again on that run's
+data with the moved exclusions. The mutant and `.ci/run` rows come from the
+build before this one, which had ten fewer tests and none of the last RTL
+changes (the tied A-operand port of `rpk_mont`, the two fixes and the
+Verible formatting):
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
-| Line coverage of `rtl/` | at least 90 % | 99.6 % (2,414 of 2,424), 7 exclusions with reasons | `make coverage` |
-| Branch coverage of `rtl/` | at least 90 % | 98.7 % (1,027 of 1,041) | `make coverage` |
+| Line coverage of `rtl/` | at least 90 % | 99.6 % (2,422 of 2,432), 7 exclusions with reasons | `make coverage` |
+| Branch coverage of `rtl/` | at least 90 % | 98.6 % (1,032 of 1,047) | `make coverage` |
 | Cover points of `dv/cover_points.txt` | each hit | 143 of 143 | `make coverage` |
 | Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`), with the two address properties bounded at depth 24 | `make formal` |
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
