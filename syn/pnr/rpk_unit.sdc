@@ -22,7 +22,7 @@ set inputs [all_inputs -no_clocks]
 
 # The gated clocks of rpk_pwr leave as clocks. They take no output delay,
 # because the level above builds its clock tree from them and balances
-# their insertion delay, which 6_corners.rpt reports.
+# their insertion delay.
 set outputs {}
 foreach port [all_outputs] {
   if {[string match gclk* [get_name $port]]} {
