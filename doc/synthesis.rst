@@ -299,29 +299,48 @@ gated clocks of ``rpk_mont_pair`` (``mont_clk``) come from the same root and
 are further sources of the same clock. A 50 ps setup uncertainty stays on
 after clock tree synthesis as jitter margin.
 
-Every port of a unit faces a register of a neighbouring unit or of the SoC,
-so every input and output, ``rst_n`` included, takes the same rule:
+Every port of a unit faces a register of a neighbouring unit or of the SoC.
+At the top level that register hangs on the same balanced clock tree as the
+unit's own registers, so its clock arrives with theirs. Port delays are
+therefore given from the clock pin of one of the unit's own flops
+(``-reference_pin``), the first flop clock pin of ``clk`` in name order.
+Before clock tree synthesis the clock is ideal and the reference arrives at
+the edge. After it, the far side launches and captures at the unit's own
+insertion delay at each corner, for setup as well as for hold. Every input
+and output, ``rst_n`` included, takes the same rule:
 
 .. list-table::
    :header-rows: 1
 
    * - Delay
      - Value
+     - Stands for
    * - input and output, ``-max``
      - 30 percent of the period (750 ps)
+     - the far side's logic and clock-to-output, or its logic and setup
    * - input, ``-min``
-     - 6 percent of the period (150 ps)
+     - 0
+     - the far side's clock-to-output at BC (about 25 ps) less the skew
+       between the two sinks
    * - output, ``-min``
-     - minus 6 percent of the period (-150 ps)
+     - minus 2 percent of the period (-50 ps)
+     - the far side's hold time at BC plus that skew
 
-The minimum delays stand for the clock tree of the far side. Its register
-is clocked at the end of a tree like the unit's own, whose insertion delay
-the propagated clock of a unit layout does not include on the far side:
-214 to 245 ps at WC in the ``rpk_mont_mul64`` layout, and less at BC.
-With 2 percent (50 ps), the first ``rpk_mont`` run found 1,776 input
-endpoints 115 ps short of hold at BC after clock tree synthesis, a far side
-with no clock tree, and stopped at the resizer's buffer limit. The same
-6 percent apply to every unit.
+Macros, laid-out blocks and clock gates are not taken as the reference,
+because clock tree synthesis balances their clock pins against other
+targets than the flops. A port that feeds a macro whose clock arrives later
+than the reference therefore needs the difference as extra hold delay,
+which the layout inserts.
+
+The rule replaced an earlier one with fixed minimum delays of plus and minus
+6 percent (150 ps) from the ideal edge, which stood for a far-side tree
+ending at 150 ps. That tree matched ``rpk_mont_mul64`` and ``rpk_mont``, but
+not ``rpk_spad``, whose macros are clocked 303 ps after the edge at BC. Its
+first layout stopped in clock tree synthesis on 1,006 input-to-macro hold
+endpoints. A fixed far-side latency cannot match units whose trees range
+from about 60 ps (``rpk_pwr``) to over 300 ps, so the far side now follows
+each unit's own tree. Every unit is laid out again under this rule, and
+only runs under it count as results.
 
 Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. The
 gated clock outputs of ``rpk_pwr`` (``gclk``) are generated clocks of
