@@ -58,6 +58,17 @@ ifeq ($(RPK_UNIT),rpk_mont_pair)
   export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_mont_pair.tcl
 endif
 
+# The scratchpad is nearly all SRAM. At 40 percent utilization the placer
+# spread its 16 macros over a 175 um die, and their clock pins were reached
+# 200 ps after the flops' at BC, so its core is sized to the macro columns
+# of its placement script.
+ifeq ($(RPK_UNIT),rpk_spad)
+  export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_spad.tcl
+  export DIE_AREA = 0 0 124 204
+  export CORE_AREA = 2 2 122 202
+  export CORE_UTILIZATION =
+endif
+
 # POWER GRID
 # Each level routes below the layer on which its parent's straps run, so the
 # straps pass over it: rpk_mont_mul64 routes up to M5 under the platform's
