@@ -186,22 +186,20 @@ The `MODEXP_PUB` jobs of the test have exponents of random length, so
 their counts vary with the exponent as well as the size.
 
 Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
-corner, 400 MHz, before placement, setup only, ideal clock). The run was
-made before the last two RTL fixes (zero write data on scratchpad reads,
-and the ladder's word buffer),
-which add a few gates and were not resynthesized:
+corner, 400 MHz, before placement, setup only, ideal clock), run on the
+RTL of this build:
 
 | Item | Value |
 |---|---|
-| Cells | 208,953 |
-| Area | 42,017 um^2, macros included |
+| Cells | 209,130 |
+| Area | 42,053 um^2, macros included |
 | Flops | 18,356 |
 | Macros | 16 `fakeram_256x64`, 15 `fakeregfile_64x64` |
-| Worst setup slack, flop to flop | +626.4 ps |
-| Worst setup slack, input to flop | +331.9 ps |
-| Worst setup slack, input to output | +202.4 ps |
-| Worst setup slack, flop to output | +843.3 ps |
-| FIOS carry recurrence (`k_q` to `k_q`) | +745.1 ps |
+| Worst setup slack, flop to flop | +730.5 ps |
+| Worst setup slack, input to flop | +514.0 ps |
+| Worst setup slack, input to output | +384.2 ps |
+| Worst setup slack, flop to output | +1,039.5 ps |
+| FIOS carry recurrence (`k_q` to `k_q`) | +864.0 ps |
 | Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
 
 OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
