@@ -387,6 +387,19 @@ after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full) and the fixed read latency of the source.
 
+``rpk_expseq_checker`` also holds the add/inv command rule that the
+sequencer's done flag depends on. The flag is cleared when a command is loaded and set
+by the next ``done``, so a command loaded while an earlier one still runs
+would take the earlier ``done`` as its own. A command is open from the cycle
+after it is accepted through the cycle of its ``done``, or of the add/inv
+abort pulse that ends it (a CLEAR ignores aborts and ends only with
+``done``). ``a_ai_one_open`` fails when a command is accepted while another
+is open, and ``a_ai_loaded_closed`` when ``cmd_valid`` rises in the cycle
+after one in which a command was open, which also catches a load in the
+cycle of the earlier ``done``. The add/inv unit itself may take a command
+in the cycle of its ``done``, which its own bench does with a second CLEAR,
+so the rule is the sequencer's and is not in ``rpk_addinv_checker``.
+
 ========================  =====  ===============================================
 Case file                 Cases  Contents
 ========================  =====  ===============================================

@@ -360,6 +360,17 @@ prints an ``ERROR:`` line and is counted in the verdict.
 Assertions are disabled while ``rst_n`` is low, except the reset rules. The
 outstanding counts and the burst tracking restart at reset.
 
+The unit checkers of ``dv/checkers/units.f`` are bound into their units.
+They run in every top-level test and in the unit benches that compile them,
+and their rules are listed in the unit notes. One rule covers the command
+port between the sequencer and the add/inv unit. ``rpk_expseq_checker``
+asserts that no add/inv command is accepted while another is open, that is
+from the cycle after its acceptance through the cycle of its ``done`` or of
+the abort pulse that ends it (``a_ai_one_open``), and that no command is
+loaded while another is open (``a_ai_loaded_closed``). It runs in the
+sequencer's unit bench against the add/inv model, and against
+``rpk_addinv`` at the top level and in that bench's ``make real`` build.
+
 Cover monitor
 -------------
 

@@ -1561,6 +1561,46 @@ during its job, whose new owner cannot change its security or addresses
 before ``ACTIVE`` falls, is in ``rings``. The request
 during APB transfers, with the clock running, is in ``qch_psel``.
 
+Add/inv command order
+---------------------
+
+The sequencer issues an add/inv command only after the previous one has
+given ``done``, and its done flag depends on that order. ``a_ai_one_open``
+and ``a_ai_loaded_closed`` in ``rpk_expseq_checker`` check it in every
+top-level test and in the sequencer's unit bench (see the sequencer note
+for the rule). On this build they held in these lines of the test list,
+run with ``dv/run_tests.sh`` as ``make test`` runs them: ``doc_example``
+(seed 1, whose exponent has two negative digits, so D^-1 runs on the
+add/inv unit), ``modmul`` at 61 and 1,000 bits, ``modexp_pub`` at 61 and
+1,000 bits, ``modinv`` at 128 and 1,000 bits, ``rsa_crt_priv`` at 128,
+1,024 and 2,048 bits (both seeds), whose ``BLIND`` jobs run r^-1 during the
+ladders, and ``modexp_sec_blind`` at 256 and 1,024 bits. They also held in
+``make -C dv/unit/expseq test`` and ``make -C dv/unit/expseq real``. The
+add/inv unit bench does not bind this checker.
+
+The rule was run once against a deliberate test bug in a copy of the tree,
+never in the product:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Deliberate test bug
+     - Test
+     - Outcome
+   * - In the ``MODMUL`` routine, the wait after the first range compare
+     (instruction 12) replaced by a copy of the branch that follows it, so
+     the second compare is issued while the first runs
+     - ``modmul``, 61 bits, seed 11, and ``make -C dv/unit/expseq test``
+       with the ``modmul`` cases
+     - ``a_ai_loaded_closed`` fails when the second compare is loaded,
+       which stops the run. With ``+verilator+error+limit+20``
+       ``a_ai_one_open`` fails four cycles later, when that compare is
+       accepted in the cycle of the first one's ``done``. With the copy's
+       checker at its earlier state, without the two assertions, the unit
+       bench found the bug only through the wrong status of the B-range
+       cases.
+
 Known issues and gaps
 ---------------------
 

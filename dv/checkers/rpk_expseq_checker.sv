@@ -42,6 +42,7 @@ module rpk_expseq_checker
     input logic    ai_valid,
     input logic    ai_ready,
     input logic    ai_abort,
+    input logic    ai_done,
 
     // add/inv buffers
     input logic             ai_buf_req,
@@ -133,6 +134,34 @@ module rpk_expseq_checker
   ) && (!ai_buf_we || $stable(
       ai_buf_wdata
   )));
+
+  // ONE ADD/INV COMMAND OPEN
+  // A command is open from the cycle after it is taken through the cycle of
+  // its done, or of the abort pulse that ends it (a CLEAR ignores aborts).
+  // The sequencer's done flag is cleared when a command is loaded and set by
+  // the next done, so a command loaded while another is open would take the
+  // older command's done as its own.
+  logic ai_open;
+  logic ai_open_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ai_open       <= 1'b0;
+      ai_open_clear <= 1'b0;
+    end else if (ai_valid && ai_ready) begin
+      ai_open       <= 1'b1;
+      ai_open_clear <= ai_cmd.op == AI_CLEAR;
+    end else if (ai_done || (ai_abort && !ai_open_clear)) begin
+      ai_open <= 1'b0;
+    end
+  end
+
+  a_ai_one_open :
+  assert property (ai_valid && ai_ready |-> !ai_open);
+  // A command loaded in the cycle of the older done is taken in the next
+  // cycle, after the close, so the load itself is checked as well.
+  a_ai_loaded_closed :
+  assert property ($rose(ai_valid) |-> !$past(ai_open));
 
   // LEGAL REQUESTS
   a_vault_never_written :
@@ -229,6 +258,7 @@ bind rpk_expseq rpk_expseq_checker u_expseq_checker (
     .ai_valid      (addinv.cmd_valid),
     .ai_ready      (addinv.cmd_ready),
     .ai_abort      (addinv.abort),
+    .ai_done       (addinv.done),
     .ai_buf_req    (addinv_buf.req),
     .ai_buf_gnt    (addinv_buf.gnt),
     .ai_buf_we     (addinv_buf.we),

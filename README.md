@@ -284,9 +284,6 @@ weakness. A failing test that is listed as a known issue carries
   Q_STOPPED is tested with `clk` running. A job that starts in the single
   Q_REQUEST cycle is not aimed at, so the rule that none does is not tested
   on its own.
-- Every add/inv command of the micro-program is waited for before the next
-  one is issued, which the sequencer's done flag relies on. This was read
-  in the routine table and is not asserted.
 
 ### Behaviour
 
