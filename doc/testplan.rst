@@ -74,10 +74,10 @@ decode table. Predictions for the secret opcodes are:
   result to e and gives ``VERIFY_FAULT`` when it is not m.
 * ``BLIND`` on ``RSA_CRT_PRIV`` cancels for a consistent key. For a key
   with a wrong dp the written result depends on the blinding factor, which
-  the model does not know, so the tests do not run that key with ``BLIND``
-  and without ``VERIFY``. With ``VERIFY`` the fault is predicted from the
-  unblinded result. This holds unless m is 0 modulo p, which the tests
-  avoid.
+  the model does not know, so with ``BLIND`` and without ``VERIFY`` the
+  test checks the result against m^d mod n itself (see ``rsa_crt_priv``).
+  With ``VERIFY`` the fault is predicted from the unblinded result. This
+  holds unless m is 0 modulo p, which the tests avoid.
 * The number of TRNG words is 1 for ``MODEXP_SEC`` with ``BLIND``, s + 1 for
   ``RSA_CRT_PRIV`` with ``BLIND`` and 0 otherwise. A job ended by an operand
   check takes none, because the checks run before any computation.
@@ -352,8 +352,11 @@ to it:
        m = n and m of 8s bytes of 0xFF give ``OPERAND_RANGE``. The wrong-dp
        key of that size gives ``VERIFY_FAULT`` with ``VERIFY`` (with and
        without ``BLIND``) and no AXI write to the output, and without any
-       flag the wrong result, which is written. At 1,024 bits a key with
-       e = d = dp = dq = 1 runs under every combination, and one with
+       flag the wrong result, which is written. With ``BLIND`` alone it
+       must end ``OK`` with every output byte written, and its result must
+       be below n, differ from m^d mod n and agree with it modulo q, whose
+       exponent is right, since r^(e dq) r^-1 is 1 mod q. At 1,024 bits a
+       key with e = d = dp = dq = 1 runs under every combination, and one with
        dp = dq = 0 without flags. Before any job, the model's CRT result for
        the corner messages of ``secret_crt.txt`` must equal Python ``pow``.
    * - ``modexp_sec``

@@ -492,6 +492,7 @@ package rpk_model_pkg;
     // Outcome overrides for jobs whose status the model cannot know alone
     bit                    may_abort;  // ABORTED or the model's outcome
     bit                    output_undefined;  // an abort during the store leaves part of it
+    bit                    output_unpredicted;  // OK output the test checks on its own
     bit                    bus_error;  // BUS_ERROR with these fields
     bit                    bus_write;
     logic            [1:0] bus_resp;
@@ -513,6 +514,7 @@ package rpk_model_pkg;
       doorbell_cycle = 0;
       may_abort = 0;
       output_undefined = 0;
+      output_unpredicted = 0;
       bus_error = 0;
       bus_write = 0;
       bus_resp = 2'b00;

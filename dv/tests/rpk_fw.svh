@@ -488,7 +488,7 @@ class rpk_fw;
     if (x.reads_operands) begin
       fw_mem_read(job.desc.addr_out, job.desc.len_out, out);
       if (completed_ok && x.status == 8'(rpk_pkg::ST_OK)) begin
-        if (!fw_same(out, x.out))
+        if (!job.output_unpredicted && !fw_same(out, x.out))
           errors = {errors, $sformatf(" output %s expected %s", fw_hex(out), fw_hex(x.out))};
         if (job.has_case && !fw_same(x.out, job.case_out))
           errors = {

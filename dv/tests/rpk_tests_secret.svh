@@ -332,12 +332,12 @@ class rpk_tests_secret extends rpk_tests_keys;
   endtask
 
   // A key whose dp is wrong: VERIFY must catch it and write nothing, and
-  // without VERIFY the wrong result is written. With BLIND and without VERIFY
-  // the wrong result depends on the blinding factor, so that case is not run.
+  // without VERIFY the wrong result is written. With BLIND alone the result
+  // depends on the blinding factor, so the model cannot give it.
   task sec_wrong_key(int bits, longint unsigned budget);
     rpk_model_pkg::byte_q_t m;
     int slot;
-    logic [7:0] flags[3] = '{8'h02, 8'h03, 8'h00};
+    logic [7:0] flags[4] = '{8'h02, 8'h03, 8'h00, 8'h01};
     foreach (sec_bad_keys[i]) begin
       rpk_key key = sec_bad_keys[i];
       string expect_hex;
@@ -352,6 +352,7 @@ class rpk_tests_secret extends rpk_tests_keys;
             rpk_model_pkg::rpk_bn_mod(sec_hex_of(m), sec_hex_of(key.p)), "1") <= 0);
         job = sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), slot, key, m, flags[f], $sformatf(
                            "wrong_dp_%s_flags%0d", key.name, flags[f]));
+        job.output_unpredicted = flags[f] == 8'h01;
         sec_run(0, job, budget);
         expect_hex = rpk_model_pkg::rpk_bn_mod_exp(sec_hex_of(m), sec_hex_of(key.d), sec_hex_of(
                                                    key.n));
@@ -359,12 +360,40 @@ class rpk_tests_secret extends rpk_tests_keys;
           fw_check(job.predicted.status == 8'(rpk_pkg::ST_VERIFY_FAULT), $sformatf(
                    "%s: model predicts %s for a wrong dp", job.name, rpk_model_pkg::status_name(
                    job.predicted.status)));
+        else if (flags[f][0]) sec_check_blinded_wrong(job, key, expect_hex);
         else
           fw_check(rpk_model_pkg::rpk_bn_cmp(job.predicted.result_hex, expect_hex) != 0, {
                    job.name, ": model result equals m^d mod n for a wrong dp"});
       end
     end
   endtask
+
+  // BLIND without VERIFY on a wrong dp. The record must say OK and the
+  // whole output must be written. The q half has the right exponent, and
+  // r^(e dq) r^-1 is 1 mod q, so the result must agree with m^d mod n
+  // modulo q and differ from it as a whole.
+  function void sec_check_blinded_wrong(rpk_model_pkg::rpk_job job, rpk_key key,
+                                        string expect_hex);
+    rpk_model_pkg::byte_q_t out;
+    string out_hex;
+    string q_hex = sec_hex_of(key.q);
+    int len = int'(job.desc.len_out);
+    int written = sec_bytes_written(job.desc.addr_out, len);
+
+    fw_check(sec_record.status == 8'(rpk_pkg::ST_OK), $sformatf(
+             "%s: status %s, expected OK", job.name, rpk_model_pkg::status_name(sec_record.status)));
+    fw_check(written == len, $sformatf(
+             "%s: %0d of the %0d output bytes written", job.name, written, len));
+    fw_mem_read(job.desc.addr_out, len, out);
+    out_hex = sec_hex_of(out);
+    fw_check(rpk_model_pkg::rpk_bn_cmp(out_hex, sec_hex_of(key.n)) < 0, {
+             job.name, ": result ", out_hex, " not below n"});
+    fw_check(rpk_model_pkg::rpk_bn_cmp(out_hex, expect_hex) != 0, {
+             job.name, ": result equals m^d mod n for a wrong dp"});
+    fw_check(rpk_model_pkg::rpk_bn_cmp(rpk_model_pkg::rpk_bn_mod(out_hex, q_hex),
+                                       rpk_model_pkg::rpk_bn_mod(expect_hex, q_hex)) == 0, {
+             job.name, ": result ", out_hex, " differs from m^d mod n modulo q"});
+  endfunction
 
   function bit sec_dp_wrong(rpk_key key);
     return rpk_model_pkg::rpk_bn_cmp(

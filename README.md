@@ -276,8 +276,6 @@ weakness. A failing test that is listed as a known issue carries
 - Verilator counts the arms of a `case` whose body is only a `return` as
   branch points that are never hit in some functions; they count as misses
   in the branch figure.
-- A key with a wrong dp is not run with `BLIND` and without `VERIFY`,
-  whose result depends on the blinding factor.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
 - No test stops `clk` after a granted Q-Channel request. A doorbell in
