@@ -1599,10 +1599,10 @@ never in the product:
      - ``a_ai_loaded_closed`` fails when the second compare is loaded,
        which stops the run. With ``+verilator+error+limit+20``
        ``a_ai_one_open`` fails four cycles later, when that compare is
-       accepted in the cycle of the first one's ``done``. With the copy's
-       checker at its earlier state, without the two assertions, the unit
-       bench found the bug only through the wrong status of the B-range
-       cases.
+       accepted in the cycle of the first one's ``done``. With the checker
+       of the previous build, which lacks both assertions, the unit bench
+       found the bug only through the status of the four B-range cases of
+       ``expseq_modmul`` (``OK`` instead of ``OPERAND_RANGE``).
 
 Known issues and gaps
 ---------------------
