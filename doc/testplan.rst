@@ -1577,9 +1577,14 @@ run with ``dv/run_tests.sh`` as ``make test`` runs them: ``doc_example``
 add/inv unit), ``modmul`` at 61 and 1,000 bits, ``modexp_pub`` at 61 and
 1,000 bits, ``modinv`` at 128 and 1,000 bits, ``rsa_crt_priv`` at 128,
 1,024 and 2,048 bits (both seeds), whose ``BLIND`` jobs run r^-1 during the
-ladders, and ``modexp_sec_blind`` at 256 and 1,024 bits. They also held in
-``make -C dv/unit/expseq test`` and ``make -C dv/unit/expseq real``. The
-add/inv unit bench does not bind this checker.
+ladders, and ``modexp_sec_blind`` at 256 and 1,024 bits. Because an abort
+ends a command without ``done``, they were also run in every line of
+``abort``, ``stress``, ``corner``, ``reset``, ``reset_ports``, ``trng``,
+``clear_abort``, ``clear_abort_public``, ``clear_bus_error``,
+``secret_bus_error`` and ``cover_busy_abort``, where they held as well,
+and in ``make -C dv/unit/expseq test`` and ``make -C dv/unit/expseq real``,
+whose abort sweeps stop a job in every cycle. The add/inv unit bench does
+not bind this checker.
 
 The rule was run once against a deliberate test bug in a copy of the tree,
 never in the product:
