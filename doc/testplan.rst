@@ -1583,8 +1583,9 @@ ends a command without ``done``, they were also run in every line of
 ``clear_abort``, ``clear_abort_public``, ``clear_bus_error``,
 ``secret_bus_error`` and ``cover_busy_abort``, where they held as well,
 and in ``make -C dv/unit/expseq test`` and ``make -C dv/unit/expseq real``,
-whose abort sweeps stop a job in every cycle. The add/inv unit bench does
-not bind this checker.
+whose abort sweeps stop a public job in every cycle and a secret job in
+every 29th cycle and every cycle of its final clear. The add/inv unit bench
+does not bind this checker.
 
 The rule was run once against a deliberate test bug in a copy of the tree,
 never in the product:
