@@ -74,10 +74,10 @@ decode table. Predictions for the secret opcodes are:
   result to e and gives ``VERIFY_FAULT`` when it is not m.
 * ``BLIND`` on ``RSA_CRT_PRIV`` cancels for a consistent key. For a key
   with a wrong dp the written result depends on the blinding factor, which
-  the model does not know, so the tests do not run that key with ``BLIND``
-  and without ``VERIFY``. With ``VERIFY`` the fault is predicted from the
-  unblinded result. This holds unless m is 0 modulo p, which the tests
-  avoid.
+  the model does not know, so with ``BLIND`` and without ``VERIFY`` the
+  test checks the result against m^d mod n itself (see ``rsa_crt_priv``).
+  With ``VERIFY`` the fault is predicted from the unblinded result. This
+  holds unless m is 0 modulo p, which the tests avoid.
 * The number of TRNG words is 1 for ``MODEXP_SEC`` with ``BLIND``, s + 1 for
   ``RSA_CRT_PRIV`` with ``BLIND`` and 0 otherwise. A job ended by an operand
   check takes none, because the checks run before any computation.
@@ -352,8 +352,11 @@ to it:
        m = n and m of 8s bytes of 0xFF give ``OPERAND_RANGE``. The wrong-dp
        key of that size gives ``VERIFY_FAULT`` with ``VERIFY`` (with and
        without ``BLIND``) and no AXI write to the output, and without any
-       flag the wrong result, which is written. At 1,024 bits a key with
-       e = d = dp = dq = 1 runs under every combination, and one with
+       flag the wrong result, which is written. With ``BLIND`` alone it
+       must end ``OK`` with every output byte written, and its result must
+       be below n, differ from m^d mod n and agree with it modulo q, whose
+       exponent is right, since r^(e dq) r^-1 is 1 mod q. At 1,024 bits a
+       key with e = d = dp = dq = 1 runs under every combination, and one with
        dp = dq = 0 without flags. Before any job, the model's CRT result for
        the corner messages of ``secret_crt.txt`` must equal Python ``pow``.
    * - ``modexp_sec``
@@ -1560,6 +1563,52 @@ for WVALID, is in ``abort`` and in the DMA unit bench. A ring disabled
 during its job, whose new owner cannot change its security or addresses
 before ``ACTIVE`` falls, is in ``rings``. The request
 during APB transfers, with the clock running, is in ``qch_psel``.
+
+Add/inv command order
+---------------------
+
+The sequencer issues an add/inv command only after the previous one has
+given ``done``, and its done flag depends on that order. ``a_ai_one_open``
+and ``a_ai_loaded_closed`` in ``rpk_expseq_checker`` check it in every
+top-level test and in the sequencer's unit bench (see the sequencer note
+for the rule). On this build they held in these lines of the test list,
+run with ``dv/run_tests.sh`` as ``make test`` runs them: ``doc_example``
+(seed 1, whose exponent has two negative digits, so D^-1 runs on the
+add/inv unit), ``modmul`` at 61 and 1,000 bits, ``modexp_pub`` at 61 and
+1,000 bits, ``modinv`` at 128 and 1,000 bits, ``rsa_crt_priv`` at 128,
+1,024 and 2,048 bits (both seeds), whose ``BLIND`` jobs run r^-1 during the
+ladders, and ``modexp_sec_blind`` at 256 and 1,024 bits. Because an abort
+ends a command without ``done``, they were also run in every line of
+``abort``, ``stress``, ``corner``, ``reset``, ``reset_ports``, ``trng``,
+``clear_abort``, ``clear_abort_public``, ``clear_bus_error``,
+``secret_bus_error`` and ``cover_busy_abort``, where they held as well,
+and in ``make -C dv/unit/expseq test`` and ``make -C dv/unit/expseq real``,
+whose abort sweeps stop a public job in every cycle and a secret job in
+every 29th cycle and every cycle of its final clear. The add/inv unit bench
+does not bind this checker.
+
+The rule was run once against a deliberate test bug in a copy of the tree,
+never in the product:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Deliberate test bug
+     - Test
+     - Outcome
+   * - In the ``MODMUL`` routine, the wait after the first range compare
+     (instruction 12) replaced by a copy of the branch that follows it, so
+     the second compare is issued while the first runs
+     - ``modmul``, 61 bits, seed 11, and ``make -C dv/unit/expseq test``
+       with the ``modmul`` cases
+     - ``a_ai_loaded_closed`` fails when the second compare is loaded,
+       which stops the run. With ``+verilator+error+limit+20``
+       ``a_ai_one_open`` fails four cycles later, when that compare is
+       accepted in the cycle of the first one's ``done``. With the checker
+       of the previous build, which lacks both assertions, the unit bench
+       found the bug only through the status of the four B-range cases of
+       ``expseq_modmul`` (``OK`` instead of ``OPERAND_RANGE``).
 
 Known issues and gaps
 ---------------------

@@ -274,17 +274,12 @@ weakness. A failing test that is listed as a known issue carries
 - Verilator counts the arms of a `case` whose body is only a `return` as
   branch points that are never hit in some functions; they count as misses
   in the branch figure.
-- A key with a wrong dp is not run with `BLIND` and without `VERIFY`,
-  whose result depends on the blinding factor.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
 - No test stops `clk` after a granted Q-Channel request. A doorbell in
   Q_STOPPED is tested with `clk` running. A job that starts in the single
   Q_REQUEST cycle is not aimed at, so the rule that none does is not tested
   on its own.
-- Every add/inv command of the micro-program is waited for before the next
-  one is issued, which the sequencer's done flag relies on. This was read
-  in the routine table and is not asserted.
 
 ### Behaviour
 
