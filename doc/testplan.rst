@@ -702,6 +702,21 @@ both read exactly the same ghost state.
    * - ``a_locked``
      - A base or ``SIZE`` write is accepted only while the ring is disabled
        and has no job.
+   * - ``a_turn_served``
+     - A waiting ring sees at most three jobs of other rings before its
+       FETCH.
+   * - ``a_turn_free``
+     - A waiting ring sees at most four free cycles before its FETCH.
+   * - ``a_job_quiet``
+     - An open job has at most 16 cycles in which no unit owes it an answer.
+   * - ``a_job_visits``
+     - A job passes through at most 13 scheduler states from its FETCH to
+       its record.
+   * - ``a_pending``
+     - The ghost count of outstanding DMA commands equals the scheduler's.
+   * - ``a_dwell``
+     - With the answer bounds below, the scheduler leaves every state of a
+       job within 16 cycles (``progress`` task only).
 
 The environment rules are: a ``done`` only for an accepted command, the
 record's ``record_issued`` rising only while its RECORD is out and not in
@@ -730,10 +745,9 @@ The proof runs at small sizes:
   ``rpk_host_checker`` in every simulation.
 * The two address properties are proven only to a depth of 24 cycles (see
   below).
-* It shows that nothing is lost, duplicated or reordered, and that a job
-  ends only with its record. That a record is eventually written needs a
-  DMA that answers, which a free environment need not do. The covers and
-  the simulations show it.
+* It shows that nothing is duplicated or reordered and that a job ends
+  only with its record. That nothing is lost is shown by the progress
+  properties below.
 
 .. list-table::
    :header-rows: 1
@@ -744,13 +758,18 @@ The proof runs at small sizes:
      - Engine
      - Result
    * - ``prove``
-     - every property above except the two address ones
+     - every property above except the two address ones and ``a_dwell``
      - ``abc pdr``
-     - complete, PASS in 167 s
+     - complete, PASS in 65 s
+   * - ``progress``
+     - ``a_dwell`` under the answer bounds, with the ``prove`` properties
+       assumed
+     - ``abc pdr``
+     - complete, PASS in 112 s
    * - ``addr``
      - ``a_fetch_index`` and ``a_record_addr``, with the others assumed
      - ``btor btormc``
-     - bounded, depth 24, PASS in 240 s
+     - bounded, depth 24, PASS in 120 s
    * - ``cover``
      - a written record, an abort before the descriptor arrives that ends
        in a committed ``ABORTED`` record, an abort of an idle ring with
@@ -758,15 +777,20 @@ The proof runs at small sizes:
        and a doorbell that gives an empty ring work in Q_STOPPED and is
        fetched after Q_RUN
      - ``btor btormc``, depth 20
-     - every cover reached by step 14, PASS in 17 s
+     - every cover reached by step 14, PASS in 8 s
+   * - ``reach``
+     - the covers of ``cover`` and ``c_turn_last`` under the answer bounds
+     - ``btor btormc``, depth 40
+     - every cover reached by step 25, PASS in 23 s
    * - ``wrap``
      - the fetch of index 0 after the fetch of index 3 on a 4-entry ring
      - ``btor btormc``, depth 32
-     - reached at step 30, PASS in 73 s
+     - reached at step 30, PASS in 25 s
 
-The run times are the wall-clock times of one ``make formal`` run, with
-the four tasks in parallel on an 8-core machine shared with other jobs. The
-whole run took 4 minutes.
+The run times are the wall-clock times of single ``sby`` runs of each
+task, started as ``dv/formal/run.sh`` starts them but outside ``make
+formal``, with up to three tasks and a simulation build at a time on an
+8-core machine shared with other jobs.
 
 ``addr`` is a bounded check, because ``abc pdr`` did not decide the two
 address properties within 10 minutes. A depth of 24 reaches four picks
@@ -802,6 +826,119 @@ Findings of the ring proof:
   in a 21-cycle trace (a secret job, a load bus error, the work sweep, and
   the abort in the sweep's last cycle). ``S_SWEEP_WAIT`` now waits out an
   abort in that cycle.
+
+Ring progress
+~~~~~~~~~~~~~
+
+The order properties alone would pass a scheduler that never serves a
+ready ring. The progress properties close that gap in safety form, with
+counters kept in ``rpk_ring_ghost`` next to the order state.
+
+A ring waits while it is ready by the pick rule of ``a_fetch_ready`` and
+has no job of its own open. The scheduler is free while no job is open,
+``hold`` is low and the reset sweep has ended. A free cycle in which a ring
+is ready is always a pick, and the search starts after the ring served
+last, so while a ring waits:
+
+* each other ring is picked at most once, and a job already open when the
+  wait begins is one of those, so at most three jobs of other rings run
+  (``a_turn_served``),
+* at most four free cycles pass, the three picks of other rings and its
+  own (``a_turn_free``).
+
+A wait ends with the ring's FETCH, or when the ring is no longer ready
+(disabled, aborted, halted, emptied by a ``PROD`` write, or reset). Cycles in which ``hold`` is high (Q_STOPPED, Q_EXIT, Q_REQUEST) or
+the reset sweep runs are not free, and no pick can happen in them. Both
+counts hold in the free environment of ``prove``, so they hold for any
+latency of the DMA, the sequencer and the sweeps.
+
+Within a job, ``a_job_visits`` limits the scheduler to 13 states from the
+FETCH to the record. A secret job that is aborted in ``S_RECORD`` before
+its commit point takes 13: FETCH, DECODE, LOAD, START, RUN, STORE,
+SWEEP_REQ, SWEEP_WAIT, RECORD, DRAIN, SWEEP_REQ, SWEEP_WAIT and RECORD
+again. ``a_job_quiet`` limits to 16 the cycles of an open job in
+which no unit owes it an answer, that is, no command is presented or
+outstanding, the DMA is idle, the sequencer is idle and neither runs nor
+clears, the key port is neither busy nor running, and no sweep is
+requested, pending or busy. These cycles are the scheduler's own steps
+between answers, such as the two-cycle decode.
+
+For a bound in cycles, the ``progress`` task adds the following answer
+bounds to the environment. Each row is the longest run of consecutive
+cycles in which the condition may hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 76 24
+
+   * - Condition
+     - Cycles
+   * - a command is presented and not accepted
+     - 1
+   * - a command is outstanding and no ``done`` comes
+     - 2
+   * - the DMA is not idle with nothing presented or outstanding
+     - 2
+   * - the sequencer is not idle while it neither runs nor clears
+     - 2
+   * - the sequencer runs or is aborted and gives no ``done``
+     - 4
+   * - a requested sweep has not raised ``busy``
+     - 2
+   * - ``sweep.busy`` is high
+     - 4
+   * - ``key.busy`` is high
+     - 2
+   * - a started key load gives no ``done``
+     - 4
+
+The task also assumes that ``boot_done`` stays high until the next reset
+and that ``sweep.busy`` rises only for a requested sweep or while the reset
+sweep runs. Under these bounds ``a_dwell`` shows that the scheduler leaves
+every state of a job within 16 cycles. The properties proven by ``prove``
+are assumed there.
+
+The cycle bounds follow from these properties:
+
+* A job ends with its record at most J = 13 x 16 = 208 cycles after its
+  FETCH, because it visits at most 13 states and stays at most 16 cycles
+  in each.
+* A ring that becomes ready (by a doorbell on an empty ring, by being
+  enabled, or by the record of its previous descriptor) gets its FETCH
+  within B = 3 x J + 4 = 628 cycles, counting only cycles with ``hold``
+  low after the reset sweep. Each such cycle of the wait is either free
+  (at most 4) or has a job of another ring open (at most 3 jobs of at most
+  J cycles each).
+* A descriptor posted behind k others on its ring gets its FETCH within
+  (k + 1) x (B + J) counted cycles of its doorbell.
+
+B and J are sums of proven bounds, not properties of their own. Counters
+of the cycles of a job and of a wait, asserted directly against such
+bounds, were tried first, and ``abc pdr`` had not decided them after four
+minutes, so the proof bounds the parts instead.
+
+``reach`` is a cover task under the same answer bounds. It reaches the
+covers of ``cover`` and ``c_turn_last``, a FETCH of a ring that waited
+through three jobs of other rings, so the answer bounds leave the long
+waits reachable.
+
+``rpk_ring_order_checker`` asserts ``a_turn_served``, ``a_turn_free`` and
+``a_job_quiet`` in every top-level test. They count jobs and cycles in
+which the scheduler is free to act, not cycles of the DMA or sequencer, so
+the testbench's random latency, backpressure and long exponentiations do
+not change them. The cycle properties stay in the formal harness, because
+their answer bounds do not hold for the testbench's memory model.
+
+A deliberate test bug, applied to a copy of the tree and never to the
+design, checks that these properties catch a starved ring. In the copy, the
+round-robin search of ``rpk_host_sched`` skips ring 2. ``prove`` failed
+``a_turn_free`` of ring 2 within 5 s, with a 12-step trace in which ring 2
+is ready and the scheduler stays idle through five free cycles. Against the
+same copy, ``rings`` seeds 44 and 144, ``doorbell_race`` seed 52,
+``cover_busy_abort`` seed 91 and ``stress`` seed 50 failed ``a_turn_free``
+of ring 2, and ``stress`` seed 150 failed ``a_turn_served`` of ring 2, each
+as its first error and not through the watchdog. The other ten of the
+sixteen runs passed.
 
 Cover points
 ------------

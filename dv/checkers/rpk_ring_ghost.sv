@@ -52,6 +52,13 @@ module rpk_ring_ghost
   logic                                 key_run_q;
   record_t                              cmd_record;
 
+  logic                                 free;  // no job open, hold low, reset sweep ended
+  logic    [NumRings-1:0]               waiting;  // ready, and no job of its own open
+  logic    [NumRings-1:0][         2:0] served_q;  // jobs of other rings while waiting
+  logic    [NumRings-1:0][         2:0] free_q;  // free cycles while waiting
+  logic                                 owed;  // a unit owes the job an answer
+  logic    [         4:0]               quiet_q;  // cycles of the open job with none owed
+
   // APB WRITES
   logic                                 write_ok;
   logic    [   RingW-1:0]               write_ring;
@@ -220,6 +227,53 @@ module rpk_ring_ghost
 
       if (key_start) key_run_q <= 1'b1;
       else if (key_done) key_run_q <= 1'b0;
+    end
+  end
+
+  // PROGRESS
+  // Every free cycle with a ring ready is a pick, so a waiting ring sees at
+  // most three jobs of other rings and four free cycles before its FETCH. A
+  // job already open when the wait begins is one of the three.
+  logic [NumRings-1:0] waited_q;
+  logic [NumRings-1:0] other_job;
+  logic                sweep_wait_q;  // requested, busy not yet seen
+
+  assign free = !open_now && !hold && boot_done;
+  assign owed = cmd_valid || (outstanding_q != '0) || !dma_idle || job_run_q || job_abort ||
+      !job_idle || key_run_q || key_busy || sweep_req || sweep_wait_q || sweep_busy;
+
+  always_comb begin
+    for (int r = 0; r < NumRings; r++) begin
+      waiting[r] = ready[r] && !(open_now && (ring_now == RingW'(r)));
+      other_job[r] = (fetch_new && (job_ring != RingW'(r))) ||
+          (!waited_q[r] && open_q && (ring_q != RingW'(r)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited_q     <= '0;
+      served_q     <= '0;
+      free_q       <= '0;
+      quiet_q      <= '0;
+      sweep_wait_q <= 1'b0;
+    end else begin
+      waited_q <= waiting;
+      for (int r = 0; r < NumRings; r++) begin
+        if (!waiting[r]) begin
+          served_q[r] <= '0;
+          free_q[r]   <= '0;
+        end else begin
+          if (other_job[r] && (served_q[r] != '1)) served_q[r] <= served_q[r] + 1'b1;
+          if (free && (free_q[r] != '1)) free_q[r] <= free_q[r] + 1'b1;
+        end
+      end
+
+      if (!open_q || record_written) quiet_q <= '0;
+      else if (!owed && (quiet_q != '1)) quiet_q <= quiet_q + 1'b1;
+
+      if (sweep_req) sweep_wait_q <= 1'b1;
+      else if (sweep_busy) sweep_wait_q <= 1'b0;
     end
   end
 

@@ -97,7 +97,18 @@ module rpk_ring_order_checker
     a_locked :
     assert property (ghost.write_locked[r] |->
         !ghost.enable_q[r] && !(ghost.open_now && (ghost.ring_now == RingW'(r))));
+
+    // progress, counted in jobs served and free cycles
+    a_turn_served :
+    assert property (ghost.served_q[r] <= 3'd3);
+    a_turn_free :
+    assert property (ghost.free_q[r] <= 3'd4);
   end
+
+  // A job waits on its units for as long as they take, but its own steps
+  // between their answers are few.
+  a_job_quiet :
+  assert property (ghost.quiet_q <= 5'd16);
 
 endmodule
 

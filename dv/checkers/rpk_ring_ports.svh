@@ -17,6 +17,7 @@
     input logic     dma_abort,
     input logic     dma_done,
     input logic     dma_err,
+    input logic     dma_idle,
     input logic     record_issued,
 
     // sequencer and key port
@@ -26,7 +27,13 @@
     input logic job_done,
     input status_e job_status,
     input logic key_start,
+    input logic key_busy,
     input logic key_done,
+
+    // sweeps
+    input logic sweep_req,
+    input logic sweep_busy,
+    input logic boot_done,
 
     // decode
     input logic                    decode_start,

@@ -1,6 +1,8 @@
 // Ring-order properties of the host interface for the formal proof.
 `ifdef RING_ADDR
 `define RING_CHECK assume
+`elsif RING_PROGRESS
+`define RING_CHECK assume
 `else
 `define RING_CHECK assert
 `endif
@@ -107,6 +109,126 @@ module rpk_ring_props
       end
     end
   end
+
+  // PROGRESS
+  for (genvar r = 0; r < NumRings; r++) begin : g_turn
+    always_comb begin
+      if (rst_n) begin
+        a_turn_served : `RING_CHECK (ghost.served_q[r] <= 3'd3);
+        a_turn_free : `RING_CHECK (ghost.free_q[r] <= 3'd4);
+      end
+    end
+  end
+
+  // SCHEDULER STATES
+  // A job enters at most 13 states, whatever the units do. The time it
+  // spends in each is bounded only under the answer bounds below.
+  sched_state_e state_q;
+  sched_state_e state_last_q;
+  logic [4:0] visits_q;
+  logic [4:0] dwell_q;
+
+  assign state_q = u_sched.state_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_last_q <= S_IDLE;
+      visits_q     <= '0;
+      dwell_q      <= '0;
+    end else begin
+      state_last_q <= state_q;
+      if (state_q == S_IDLE) begin
+        visits_q <= '0;
+        dwell_q  <= '0;
+      end else if (state_q != state_last_q) begin
+        if (visits_q != '1) visits_q <= visits_q + 1'b1;
+        dwell_q <= 5'd1;
+      end else if (dwell_q != '1) begin
+        dwell_q <= dwell_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_job_quiet : `RING_CHECK (ghost.quiet_q <= 5'd16);
+      a_job_visits : `RING_CHECK (visits_q <= 5'd13);
+      a_pending : `RING_CHECK (ghost.outstanding_q == u_sched.pending_q);
+    end
+  end
+
+`ifdef RING_PROGRESS
+  // ANSWER BOUNDS
+  // Each wait on a unit lasts at most the given number of cycles.
+  localparam int unsigned ReadyWait = 1;
+  localparam int unsigned DoneWait = 2;
+  localparam int unsigned IdleWait = 2;
+  localparam int unsigned JobWait = 4;
+  localparam int unsigned SweepRiseWait = 2;
+  localparam int unsigned SweepBusyWait = 4;
+  localparam int unsigned KeyBusyWait = 2;
+  localparam int unsigned KeyWait = 4;
+
+  localparam int unsigned NumWaits = 9;
+
+  logic [NumWaits-1:0]      stall;
+  logic [NumWaits-1:0][2:0] stall_q;
+
+  assign stall[0] = cmd_valid && !cmd_ready;
+  assign stall[1] = (ghost.outstanding_q != '0) && !dma_done;
+  assign stall[2] = !dma_idle && (ghost.outstanding_q == '0) && !cmd_valid;
+  assign stall[3] = !job_idle && !ghost.job_run_q && !ghost.job_aborted_q;
+  assign stall[4] = (ghost.job_run_q || job_abort) && !job_done;
+  assign stall[5] = ghost.sweep_wait_q && !sweep_busy;
+  assign stall[6] = sweep_busy;
+  assign stall[7] = key_busy;
+  assign stall[8] = ghost.key_run_q && !key_done;
+
+  logic sweep_busy_q;
+  logic boot_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_q      <= '0;
+      sweep_busy_q <= 1'b0;
+      boot_done_q  <= 1'b0;
+    end else begin
+      for (int i = 0; i < NumWaits; i++) stall_q[i] <= stall[i] ? stall_q[i] + 1'b1 : '0;
+      sweep_busy_q <= sweep_busy;
+      boot_done_q  <= boot_done;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      m_ready_wait : assume (stall_q[0] <= ReadyWait);
+      m_done_wait : assume (stall_q[1] <= DoneWait);
+      m_dma_idle_wait : assume (stall_q[2] <= IdleWait);
+      m_job_idle_wait : assume (stall_q[3] <= IdleWait);
+      m_job_wait : assume (stall_q[4] <= JobWait);
+      m_sweep_rise_wait : assume (stall_q[5] <= SweepRiseWait);
+      m_sweep_busy_wait : assume (stall_q[6] <= SweepBusyWait);
+      m_key_busy_wait : assume (stall_q[7] <= KeyBusyWait);
+      m_key_wait : assume (stall_q[8] <= KeyWait);
+      m_boot_held : assume (!boot_done_q || boot_done);
+      m_sweep_asked :
+      assume (!(sweep_busy && !sweep_busy_q) || sweep_req || ghost.sweep_wait_q || !boot_done);
+    end
+  end
+
+  // STATE DWELL
+  // One assertion per state, so that abc pdr takes each state on its own.
+  for (genvar k = 1; k < 12; k++) begin : g_dwell
+    always_comb begin
+      if (rst_n) a_dwell : assert ((state_q != sched_state_e'(k)) || (dwell_q <= 5'd16));
+    end
+  end
+
+  // The answer bounds leave a ring that waits out three other jobs reachable.
+  always_comb begin
+    if (rst_n) c_turn_last : cover (ghost.fetch_new && (ghost.served_q[job_ring] == 3'd3));
+  end
+`endif
 
   // REACHABILITY
   logic                lap_q;
