@@ -765,7 +765,7 @@ The proof runs at small sizes:
      - ``a_dwell`` under the answer bounds, with the ``prove`` properties
        assumed
      - ``abc pdr``
-     - complete, PASS in 112 s
+     - complete, PASS in 133 s
    * - ``addr``
      - ``a_fetch_index`` and ``a_record_addr``, with the others assumed
      - ``btor btormc``
@@ -781,7 +781,7 @@ The proof runs at small sizes:
    * - ``reach``
      - the covers of ``cover`` and ``c_turn_last`` under the answer bounds
      - ``btor btormc``, depth 40
-     - every cover reached by step 25, PASS in 23 s
+     - every cover reached by step 25, PASS in 24 s
    * - ``wrap``
      - the fetch of index 0 after the fetch of index 3 on a 4-entry ring
      - ``btor btormc``, depth 32
@@ -856,7 +856,8 @@ Within a job, ``a_job_visits`` limits the scheduler to 13 states from the
 FETCH to the record. A secret job that is aborted in ``S_RECORD`` before
 its commit point takes 13: FETCH, DECODE, LOAD, START, RUN, STORE,
 SWEEP_REQ, SWEEP_WAIT, RECORD, DRAIN, SWEEP_REQ, SWEEP_WAIT and RECORD
-again. ``a_job_quiet`` limits to 16 the cycles of an open job in
+again. With a limit of 12 in a copy of the harness, ``prove`` fails on
+exactly that path. ``a_job_quiet`` limits to 16 the cycles of an open job in
 which no unit owes it an answer, that is, no command is presented or
 outstanding, the DMA is idle, the sequencer is idle and neither runs nor
 clears, the key port is neither busy nor running, and no sweep is
@@ -932,7 +933,7 @@ their answer bounds do not hold for the testbench's memory model.
 A deliberate test bug, applied to a copy of the tree and never to the
 design, checks that these properties catch a starved ring. In the copy, the
 round-robin search of ``rpk_host_sched`` skips ring 2. ``prove`` failed
-``a_turn_free`` of ring 2 within 5 s, with a 12-step trace in which ring 2
+``a_turn_free`` of ring 2 after 6 s, at step 13 of a trace in which ring 2
 is ready and the scheduler stays idle through five free cycles. Against the
 same copy, ``rings`` seeds 44 and 144, ``doorbell_race`` seed 52,
 ``cover_busy_abort`` seed 91 and ``stress`` seed 50 failed ``a_turn_free``

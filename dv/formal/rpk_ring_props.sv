@@ -126,7 +126,7 @@ module rpk_ring_props
   sched_state_e state_q;
   sched_state_e state_last_q;
   logic [4:0] visits_q;
-  logic [4:0] dwell_q;
+  logic [4:0] dwell_q;  // cycles so far in state_last_q
 
   assign state_q = u_sched.state_q;
 
@@ -220,7 +220,7 @@ module rpk_ring_props
   // One assertion per state, so that abc pdr takes each state on its own.
   for (genvar k = 1; k < 12; k++) begin : g_dwell
     always_comb begin
-      if (rst_n) a_dwell : assert ((state_q != sched_state_e'(k)) || (dwell_q <= 5'd16));
+      if (rst_n) a_dwell : assert ((state_last_q != sched_state_e'(k)) || (dwell_q <= 5'd16));
     end
   end
 
