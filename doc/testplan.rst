@@ -813,9 +813,8 @@ witness is still a legal run.
 ``rpk_ring_order_checker`` holds the same properties as concurrent SVA on
 the same ghost state, at every ring size and with any base, and asserts
 the environment and decode rules above on the real units. It is bound to
-``rpk_host`` in every top-level test (``dv/checkers/units.f``). The ten
-test-list runs of ``rings``, ``abort``, ``doorbell_race``, ``irq_race``,
-``stress``, ``qch`` and ``reset`` pass with it.
+``rpk_host`` in every top-level test (``dv/checkers/units.f``). Every line
+of the test list passes with it, the progress assertions below included.
 
 Findings of the ring proof:
 
@@ -929,6 +928,15 @@ which the scheduler is free to act, not cycles of the DMA or sequencer, so
 the testbench's random latency, backpressure and long exponentiations do
 not change them. The cycle properties stay in the formal harness, because
 their answer bounds do not hold for the testbench's memory model.
+
+With these assertions, sixteen runs of the test list passed: ``rings``
+seeds 44 and 144, ``abort`` seeds 43 and 143, ``doorbell_race`` seed 52,
+``irq_race`` seed 51, ``stress`` seeds 50 and 150, ``qch`` seed 81,
+``qch_psel`` seed 308, ``qch_doorbell`` seed 309, ``reset`` seed 45,
+``reset_ports`` seed 82, ``halt_race`` seed 303, ``clear_abort`` seed 85
+and ``cover_busy_abort`` seed 91. One run of ``dv/run_tests.sh`` over the
+whole list (all 127 lines, as ``make test`` starts it but without the unit
+benches, two at a time) also passed, in 20 minutes.
 
 A deliberate test bug, applied to a copy of the tree and never to the
 design, checks that these properties catch a starved ring. In the copy, the
