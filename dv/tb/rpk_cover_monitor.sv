@@ -42,7 +42,9 @@ module rpk_cover_monitor
     input logic trng_ready,
     input logic qreqn,
     input logic qacceptn,
-    input logic qdeny
+    input logic qdeny,
+    input logic qactive,
+    input logic clock_on
 );
 
   /* verilator lint_off BLKSEQ */  // monitor state is updated in order inside one clocked process
@@ -53,6 +55,7 @@ module rpk_cover_monitor
   localparam int SweepCycles = 1024;
   localparam int StarveCycles = 256;  // a TRNG wait this long counts as starvation
   localparam int MaxReads = 8;
+  localparam int StopCycles = 256;  // a design clock stop this long counts
   localparam logic [11:0] RingBase = 12'h100;
   localparam logic [5:0] RegDescLo = 6'h00;
   localparam logic [5:0] RegDescHi = 6'h04;
@@ -136,6 +139,9 @@ module rpk_cover_monitor
   bit qacceptn_prev = 0;
   bit km_req_prev = 0;
   int trng_wait = 0;
+  bit prod_write = 0;  // PROD access phase in this sample
+  bit prod_write_prev = 0;
+  int stopped_work = 0;  // design clock stopped, with work waiting
 
   // SAMPLED EVENTS
   // Each is high for one cycle after the edge that saw the event.
@@ -188,6 +194,9 @@ module rpk_cover_monitor
   bit ev_q_deny_sweep = 0;
   bit ev_q_deny_record = 0;
   bit ev_q_accept = 0;
+  bit ev_q_doorbell_request = 0;
+  bit ev_q_accept_work = 0;
+  bit ev_q_stop_work = 0;
   bit ev_starve_rsa = 0;
   bit ev_starve_sec = 0;
 
@@ -421,6 +430,9 @@ module rpk_cover_monitor
     ev_q_deny_sweep = 0;
     ev_q_deny_record = 0;
     ev_q_accept = 0;
+    ev_q_doorbell_request = 0;
+    ev_q_accept_work = 0;
+    ev_q_stop_work = 0;
     ev_starve_rsa = 0;
     ev_starve_sec = 0;
   endfunction
@@ -447,12 +459,16 @@ module rpk_cover_monitor
     q_run_seen = 0;
     fetch_since_run = 0;
     trng_wait = 0;
+    prod_write = 0;
+    prod_write_prev = 0;
+    stopped_work = 0;
   endfunction
 
   // APB WRITES TO THE RING REGISTERS
   function automatic void apb_access();
     int ring;
     logic [5:0] offset;
+    prod_write = 0;
     if (!(psel && penable && pready && pwrite && !pslverr)) return;
     if (paddr < RingBase || paddr >= RingBase + 12'h100) return;
     ring = int'(paddr[7:6]);
@@ -472,6 +488,7 @@ module rpk_cover_monitor
         if (!pwdata[0] && job_open && job_ring == ring) ev_disable_job = 1;
       end
       RegProd: begin
+        prod_write = 1;
         prod_idle[ring] = !ring_has_work(ring) && !(job_open && job_ring == ring);
         prod[ring] = int'(pwdata[9:0]);
         prod_cycle[ring] = cycle;
@@ -619,6 +636,16 @@ module rpk_cover_monitor
       if (job_open && job_record_aw) ev_q_deny_record = 1;
     end
     if (!qacceptn && qacceptn_prev) ev_q_accept = 1;
+    if (!qacceptn && qacceptn_prev && qactive && !psel) ev_q_accept_work = 1;
+
+    // The answer comes one cycle after Q_REQUEST, the cycle of the last sample
+    if (((qdeny && !qdeny_prev) || (!qacceptn && qacceptn_prev)) && prod_write_prev)
+      ev_q_doorbell_request = 1;
+    prod_write_prev = prod_write;
+
+    if (!clock_on && !qacceptn && qactive) stopped_work++;
+    else stopped_work = 0;
+    if (stopped_work == StopCycles) ev_q_stop_work = 1;
     if (qacceptn && !qacceptn_prev && !q_run_seen) begin
       q_run_seen = 1;
       q_run_cycle = cycle;
@@ -880,6 +907,9 @@ module rpk_cover_monitor
   `RPK_COVER(qch_deny_sweep, ev_q_deny_sweep)
   `RPK_COVER(qch_deny_record, ev_q_deny_record)
   `RPK_COVER(qch_accept, ev_q_accept)
+  `RPK_COVER(qch_doorbell_request, ev_q_doorbell_request)
+  `RPK_COVER(qch_accept_work, ev_q_accept_work)
+  `RPK_COVER(qch_clock_stop_work, ev_q_stop_work)
 
 endmodule
 

@@ -7,7 +7,8 @@ module rpk_qch_model
     output logic            qreqn,
     input  logic            qacceptn,
     input  logic            qdeny,
-    input  logic            qactive
+    input  logic            qactive,
+    input  logic            clock_on   // the SoC's gate on the block's clock
 );
 
   /* verilator lint_off BLKSEQ */  // model state is updated in order inside one clocked process
@@ -68,7 +69,24 @@ module rpk_qch_model
     end
 
     qreqn <= 0;
-    waited = 0;
+    wait_answer(accepted);
+  endtask
+
+  // Drops qreqn at once, for a caller that has placed itself in the cycle
+  // it wants, past the drive skew of that cycle's rising edge
+  task automatic request_now(output bit accepted);
+    accepted = 0;
+    if (!in_run()) begin
+      model_error("request outside Q_RUN");
+      return;
+    end
+    qreqn = 0;
+    wait_answer(accepted);
+  endtask
+
+  task automatic wait_answer(output bit accepted);
+    int unsigned waited = 0;
+    accepted = 0;
     do begin
       @(posedge clk);
       waited++;
@@ -95,6 +113,10 @@ module rpk_qch_model
     @(posedge clk);
     if (!in_stopped() && !in_denied()) begin
       model_error("release outside Q_STOPPED and Q_DENIED");
+      return;
+    end
+    if (!clock_on) begin
+      model_error("release with the block's clock stopped");
       return;
     end
     from_stopped = in_stopped();
@@ -135,6 +157,8 @@ module rpk_qch_model
           model_error("qreqn fell outside Q_RUN");
         if (qreqn && !reqn_prev && acceptn_prev && !deny_prev)
           model_error("qreqn rose in Q_REQUEST");
+        if (qreqn != reqn_prev && !clock_on)
+          model_error("qreqn changed with the block's clock stopped");
       end
       checking = 1;
     end

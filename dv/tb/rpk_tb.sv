@@ -31,6 +31,19 @@ module rpk_tb;
 
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
+  // CLOCK TO THE DESIGN
+  // The SoC stops the block's clock here, while the models, checkers and
+  // tests keep running on clk. The enable moves only while clk is low, so
+  // no pulse is cut short.
+  bit              clk_stop = 0;
+  bit              clk_on = 1;
+  logic            dut_clk;
+  longint unsigned dut_clk_edges = 0;
+
+  always @(negedge clk) clk_on <= !clk_stop;
+  assign dut_clk = clk & clk_on;
+  always @(posedge dut_clk) dut_clk_edges <= dut_clk_edges + 1;
+
   // TEST STATE
   string                        test_name = "";
   int unsigned                  tb_seed = 1;
@@ -114,7 +127,7 @@ module rpk_tb;
 
   // DESIGN UNDER TEST
   rpk_top dut (
-      .clk          (clk),
+      .clk          (dut_clk),
       .rst_n        (rst_n),
       .test_en      (test_en),
       .paddr        (paddr),
@@ -246,7 +259,8 @@ module rpk_tb;
       .qreqn   (qreqn),
       .qacceptn(qacceptn),
       .qdeny   (qdeny),
-      .qactive (qactive)
+      .qactive (qactive),
+      .clock_on(clk_on)
   );
 
   // PROTOCOL CHECKERS
@@ -415,7 +429,9 @@ module rpk_tb;
       .trng_ready(trng_ready),
       .qreqn     (qreqn),
       .qacceptn  (qacceptn),
-      .qdeny     (qdeny)
+      .qdeny     (qdeny),
+      .qactive   (qactive),
+      .clock_on  (clk_on)
   );
 
   // VERDICT HELPERS
@@ -485,6 +501,12 @@ module rpk_tb;
                               input logic [3:0] strb, input bit secure,
                               output logic [31:0] data_out, output bit slverr);
     while (apb_busy) @(posedge clk);
+    if (clk_stop) begin
+      tb_error($sformatf("APB transfer to 0x%03h with the design clock stopped", addr));
+      data_out = '0;
+      slverr   = 1;
+      return;
+    end
     apb_busy = 1;
     drive_slot();
 
@@ -525,6 +547,141 @@ module rpk_tb;
   task automatic apb_read(input logic [11:0] addr, input bit secure, output logic [31:0] data,
                           output bit slverr);
     apb_transfer(0, addr, '0, 4'h0, secure, data, slverr);
+  endtask
+
+  // DESIGN CLOCK CONTROL
+  localparam int PortOutputs = 34;
+  localparam string PortOutputNames[PortOutputs] = '{
+      "pready",
+      "prdata",
+      "pslverr",
+      "m_axi_awid",
+      "m_axi_awaddr",
+      "m_axi_awlen",
+      "m_axi_awsize",
+      "m_axi_awburst",
+      "m_axi_awlock",
+      "m_axi_awcache",
+      "m_axi_awprot",
+      "m_axi_awvalid",
+      "m_axi_wdata",
+      "m_axi_wstrb",
+      "m_axi_wlast",
+      "m_axi_wvalid",
+      "m_axi_bready",
+      "m_axi_arid",
+      "m_axi_araddr",
+      "m_axi_arlen",
+      "m_axi_arsize",
+      "m_axi_arburst",
+      "m_axi_arlock",
+      "m_axi_arcache",
+      "m_axi_arprot",
+      "m_axi_arvalid",
+      "m_axi_rready",
+      "km_req",
+      "km_ready",
+      "trng_ready",
+      "qacceptn",
+      "qdeny",
+      "qactive",
+      "irq"
+  };
+
+  function automatic void port_outputs(output logic [127:0] value[PortOutputs]);
+    value = '{
+        128'(pready),
+        128'(prdata),
+        128'(pslverr),
+        128'(m_axi_awid),
+        128'(m_axi_awaddr),
+        128'(m_axi_awlen),
+        128'(m_axi_awsize),
+        128'(m_axi_awburst),
+        128'(m_axi_awlock),
+        128'(m_axi_awcache),
+        128'(m_axi_awprot),
+        128'(m_axi_awvalid),
+        128'(m_axi_wdata),
+        128'(m_axi_wstrb),
+        128'(m_axi_wlast),
+        128'(m_axi_wvalid),
+        128'(m_axi_bready),
+        128'(m_axi_arid),
+        128'(m_axi_araddr),
+        128'(m_axi_arlen),
+        128'(m_axi_arsize),
+        128'(m_axi_arburst),
+        128'(m_axi_arlock),
+        128'(m_axi_arcache),
+        128'(m_axi_arprot),
+        128'(m_axi_arvalid),
+        128'(m_axi_rready),
+        128'(km_req),
+        128'(km_ready),
+        128'(trng_ready),
+        128'(qacceptn),
+        128'(qdeny),
+        128'(qactive),
+        128'(irq)
+    };
+  endfunction
+
+  // Stops the design clock after the current cycle, as the SoC may only in
+  // a granted Q_STOPPED. Returns once the gate enable has fallen.
+  task automatic design_clock_stop();
+    drive_slot();
+    if (qreqn || qacceptn || qdeny)
+      tb_error($sformatf(
+               "design clock stopped outside Q_STOPPED (qreqn %0d qacceptn %0d qdeny %0d)",
+               qreqn,
+               qacceptn,
+               qdeny
+               ));
+    clk_stop = 1;
+    @(negedge clk);
+    #(DriveSkew);
+  endtask
+
+  // Keeps the clock stopped for `cycles` cycles of clk and compares every
+  // output port in both phases of each cycle with its value at the start
+  task automatic design_clock_hold(input int cycles, output int changes, output string first);
+    logic [127:0] held[PortOutputs];
+    logic [127:0] now[PortOutputs];
+    longint unsigned edges = dut_clk_edges;
+    changes = 0;
+    first   = "";
+    port_outputs(held);
+    for (int i = 0; i < 2 * cycles; i++) begin
+      if (i % 2 == 0) @(posedge clk);
+      else @(negedge clk);
+      #(2 * DriveSkew);
+      port_outputs(now);
+      for (int k = 0; k < PortOutputs; k++) begin
+        if (now[k] === held[k]) continue;
+        if (changes == 0)
+          first = $sformatf(
+              "%s from 0x%0h to 0x%0h at cycle %0d",
+              PortOutputNames[k],
+              held[k],
+              now[k],
+              cycle_count
+          );
+        changes++;
+        held[k] = now[k];
+      end
+    end
+    if (dut_clk_edges != edges)
+      tb_error($sformatf("%0d design clock edges while the clock was stopped", dut_clk_edges - edges
+               ));
+  endtask
+
+  // Restarts the design clock. The first design edge is the next edge of clk.
+  task automatic design_clock_start();
+    drive_slot();
+    clk_stop = 0;
+    @(negedge clk);
+    #(DriveSkew);
   endtask
 
   // TESTS

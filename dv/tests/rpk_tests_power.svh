@@ -3,6 +3,8 @@ localparam int PowerQchLatency = 8;  // cycles from a request call to the block'
 localparam int PowerExitCycles = 8;  // cycles from qreqn high in Q_STOPPED to Q_RUN
 localparam int PowerStopCycles = 300;  // cycles held in Q_STOPPED by the tests
 localparam int PowerGateSettle = 8;  // cycles for the gates to close after reset
+localparam int PowerClockStopCycles = 600;  // cycles of clk with the design clock stopped
+localparam int PowerRequestDelay = 3;  // qreqn low to Q_REQUEST, two synchronizer flops and the state
 
 class rpk_tests_power extends rpk_tests_keys;
 
@@ -953,6 +955,335 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_finish("qch_doorbell");
   endtask
 
+  // DESIGN CLOCK STOPPED IN Q_STOPPED
+  task power_clock_stop(int cycles, string where);
+    int changes;
+    string first;
+    design_clock_stop();
+    design_clock_hold(cycles, changes, first);
+    fw_check(changes == 0, $sformatf("%s: %0d output port changes with the design clock stopped, first %s",
+                                     where, changes, first));
+    design_clock_start();
+  endtask
+
+  // PROD, CONS and ACTIVE of a ring whose jobs must wait in Q_STOPPED
+  task power_ring_waiting(int ring, int cons, string where);
+    fw_read_expect(fw_ring_reg(ring, FwProd), fw_secure[ring], 0, 32'(fw_prod[ring]), 32'h3ff,
+                   $sformatf("%s: ring %0d PROD", where, ring));
+    fw_read_expect(fw_ring_reg(ring, FwCons), fw_secure[ring], 0, 32'(cons), 32'h3ff,
+                   $sformatf("%s: ring %0d CONS", where, ring));
+    fw_read_expect(fw_ring_reg(ring, FwRingStatus), fw_secure[ring], 0, 32'h0, 32'h1,
+                   $sformatf("%s: ring %0d RING_STATUS.ACTIVE", where, ring));
+  endtask
+
+  task test_qch_clock_stop();
+    rpk_key rsa_keys[$], exp_keys[$];
+    rpk_key rsa, exp_key;
+    logic [7:0] status;
+    logic [7:0] blind_verify;
+    longint unsigned edges[rpk_pkg::NumGates];
+    int cons[2];
+    string moved;
+    bit done;
+
+    key_setup();
+    u_mem.set_latency(1, 16);
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    rsa = keys_find(rsa_keys, "rsa576_0");
+    exp_key = keys_find(exp_keys, "exp300_0");
+    blind_verify = '0;
+    blind_verify[rpk_pkg::FlagBlind] = 1;
+    blind_verify[rpk_pkg::FlagVerify] = 1;
+
+    // Key slots
+    key_load(0, 2, rsa, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("qch_clock_stop: RSA KEY_LOAD status 0x%02h",
+                                                     status));
+    key_load(0, 5, exp_key, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("qch_clock_stop: EXP KEY_LOAD status 0x%02h",
+                                                     status));
+
+    // Granted request on an idle block
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(64);
+    fw_clear_logs("qch_clock_stop");
+    power_request(1, "qch_clock_stop");
+    wait_cycles(PowerGateSettle);
+    power_gate_snapshot(edges);
+    fw_check(!qactive, "qch_clock_stop: qactive high in Q_STOPPED before the doorbells");
+
+    // Jobs on two rings, recorded but not started
+    for (int ring = 0; ring < 2; ring++) cons[ring] = fw_prod[ring];
+    key_post(0, key_random_job(2, rsa, blind_verify));
+    key_post(0, key_random_job(5, exp_key, 8'h00));
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 512, 0, 1));
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 256, 64, 1));
+    fw_doorbell(0);
+    fw_doorbell(1);
+    for (int ring = 0; ring < 2; ring++) power_ring_waiting(ring, cons[ring], "qch_clock_stop");
+    wait_cycles(16);
+    fw_check(qactive, "qch_clock_stop: qactive low in Q_STOPPED with doorbells waiting");
+
+    // Clock stopped, then running again in Q_STOPPED
+    power_clock_stop(PowerClockStopCycles, "qch_clock_stop");
+    fw_check(!qacceptn && !qdeny && qactive, $sformatf(
+             "qch_clock_stop: qacceptn %0d qdeny %0d qactive %0d after the clock stop, expected 0 0 1",
+             qacceptn, qdeny, qactive));
+    wait_cycles(32);
+    fw_check(u_mem.ar_log.size() == 0 && u_mem.aw_log.size() == 0, $sformatf(
+             "qch_clock_stop: %0d reads and %0d writes in Q_STOPPED", u_mem.ar_log.size(),
+             u_mem.aw_log.size()));
+    for (int ring = 0; ring < 2; ring++) power_ring_waiting(ring, cons[ring], "qch_clock_stop restart");
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"qch_clock_stop: gated clocks ran in Q_STOPPED:", moved});
+
+    // Every waiting job after the exit
+    power_release("qch_clock_stop");
+    for (int ring = 0; ring < 2; ring++) begin
+      fw_wait_ring(ring, TestJobTimeout, done);
+      if (done) fw_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+
+    // The slots after the stop
+    test_wait_idle(TestJobTimeout);
+    key_check_vault(2, rsa, "qch_clock_stop after the stop");
+    key_check_vault(5, exp_key, "qch_clock_stop after the stop");
+    key_use(0, 2, 8'h00);
+    key_use(0, 2, blind_verify);
+    key_use(0, 5, 8'h00);
+
+    // A stop with nothing waiting keeps qactive low
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(64);
+    power_request(1, "qch_clock_stop idle");
+    wait_cycles(PowerGateSettle);
+    power_clock_stop(PowerStopCycles, "qch_clock_stop idle");
+    fw_check(!qactive && !qacceptn && !qdeny, $sformatf(
+             "qch_clock_stop idle: qacceptn %0d qdeny %0d qactive %0d after the clock stop, expected 0 0 0",
+             qacceptn, qdeny, qactive));
+    wait_cycles(8);
+    power_release("qch_clock_stop idle");
+    key_use(0, 5, 8'h00);
+    fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 256, 0, 1));
+    fw_run(1, TestJobTimeout);
+    fw_finish("qch_clock_stop");
+  endtask
+
+  // DOORBELL IN THE Q_REQUEST CYCLE
+  // Ports sampled each cycle after the drive skew, as the race monitor does
+  typedef struct {
+    longint unsigned cycle;
+    bit qreqn;
+    bit qacceptn;
+    bit qdeny;
+    bit qactive;
+    bit psel;
+    bit axi_valid;  // ARVALID, AWVALID or WVALID
+  } power_sample_t;
+
+  power_sample_t power_log[$];
+  bit power_log_on = 0;
+  int power_race_answers[2] = '{0, 0};  // denials, accepts
+  int power_race_job_first = 0;  // denials by a job opened ahead of Q_REQUEST
+
+  task power_log_ports();
+    while (power_log_on) begin
+      power_sample_t x;
+      @(posedge clk);
+      #(2 * DriveSkew);
+      x.cycle = cycle_count;
+      x.qreqn = qreqn;
+      x.qacceptn = qacceptn;
+      x.qdeny = qdeny;
+      x.qactive = qactive;
+      x.psel = psel;
+      x.axi_valid = m_axi_arvalid || m_axi_awvalid || m_axi_wvalid;
+      power_log.push_back(x);
+    end
+  endtask
+
+  // First logged cycle from `from` on with the block's answer to a request
+  function longint unsigned power_answer_cycle(longint unsigned from);
+    foreach (power_log[i])
+    if (power_log[i].cycle >= from && (!power_log[i].qacceptn || power_log[i].qdeny))
+      return power_log[i].cycle;
+    return 0;
+  endfunction
+
+  // First logged cycle after `from` in Q_RUN again
+  function longint unsigned power_run_cycle(longint unsigned from);
+    foreach (power_log[i])
+    if (power_log[i].cycle > from && power_log[i].qacceptn && !power_log[i].qdeny)
+      return power_log[i].cycle;
+    return 0;
+  endfunction
+
+  task power_wait_cycle(longint unsigned target);
+    @(posedge clk);
+    #(DriveSkew / 2);
+    while (cycle_now() < target) begin
+      @(posedge clk);
+      #(DriveSkew / 2);
+    end
+  endtask
+
+  // One doorbell whose access phase is `offset` cycles from the Q_REQUEST
+  // cycle q. A doorbell in q or q + 1 has psel high in q, so the block is
+  // not quiet and must deny. From q + 2 on it finds Q_STOPPED, and in q - 1
+  // its job cannot open before q, where no job starts, so the block must
+  // accept. Earlier doorbells are denied if their job opened before q and
+  // accepted otherwise.
+  task power_race_point(int offset);
+    string where = $sformatf("qch_request_race offset %0d", offset);
+    rpk_model_pkg::rpk_job job;
+    longint unsigned request, access, answer, q, fetch, run, release_cycle, record_b;
+    longint unsigned edges[rpk_pkg::NumGates];
+    longint unsigned desc_addr;
+    int landed, stray, active_missing, active_stray;
+    bit accepted, expect_deny, expect_accept, done;
+    string moved, first_missing, first_stray;
+
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(40);
+    race_clear_logs(where);
+    job = test_small_job(64);
+    job.name = where;
+    fw_post(0, job);
+    desc_addr = fw_desc_base[0] + 64'(64 * job.index);
+    power_log.delete();
+
+    // qreqn low from cycle `request`, the doorbell aimed at Q_REQUEST plus offset
+    request = cycle_now() + 16;
+    fork
+      begin
+        power_wait_cycle(request);
+        drive_slot();
+        u_qch.request_now(accepted);
+      end
+      race_write_at(request + PowerRequestDelay + 64'(offset), fw_ring_reg(0, FwProd),
+                    32'(fw_prod[0]), access);
+    join
+    foreach (fw_pending[0][i]) fw_pending[0][i].doorbell_cycle = access;
+    power_gate_snapshot(edges);
+
+    answer = power_answer_cycle(request);
+    q = answer - 1;
+    landed = int'(access) - int'(q);
+    fw_check(answer != 0 && q == request + PowerRequestDelay, $sformatf(
+             "%s: answer in cycle %0d, qreqn low from cycle %0d, expected Q_REQUEST %0d cycles after it",
+             where, answer, request, PowerRequestDelay));
+    fw_check(landed == offset, $sformatf("%s: doorbell access phase %0d cycles from Q_REQUEST",
+                                         where, landed));
+
+    expect_deny = landed == 0 || landed == 1;
+    expect_accept = landed == -1 || landed >= 2;
+    fw_check(!(expect_deny && accepted), $sformatf(
+             "%s: request accepted with the doorbell's psel high in the Q_REQUEST cycle", where));
+    fw_check(!(expect_accept && !accepted), $sformatf(
+             "%s: request denied, the doorbell %s", where,
+             landed == -1 ? "ended one cycle before Q_REQUEST, too late to open its job" :
+                            "came after the Q_REQUEST cycle"));
+    power_race_answers[accepted]++;
+    if (!accepted && landed <= -2) power_race_job_first++;
+
+    // Accepted: the job waits, nothing is started or fetched
+    if (accepted) begin
+      wait_cycles(64);
+      fw_read_expect(fw_ring_reg(0, FwCons), 1, 0, 32'(job.index), 32'h3ff,
+                     {where, ": CONS in Q_STOPPED"});
+      fw_read_expect(fw_ring_reg(0, FwRingStatus), 1, 0, 32'h0, 32'h1,
+                     {where, ": RING_STATUS.ACTIVE in Q_STOPPED"});
+      moved = power_gates_moved(edges);
+      fw_check(moved == "", {where, ": gated clocks ran in Q_STOPPED:", moved});
+    end else begin
+      wait_cycles(32);
+    end
+    release_cycle = cycle_now();
+    power_release(where);
+    fw_wait_ring(0, TestJobTimeout, done);
+    test_wait_idle(TestJobTimeout);
+    race_once(0, job.index, where);
+    if (done) fw_check_ring(0);
+    else fw_pending[0].delete();
+
+    // The fetch against the answer
+    fetch = 0;
+    foreach (u_mem.ar_log[i]) if (u_mem.ar_log[i].addr == desc_addr) fetch = u_mem.ar_log[i].cycle;
+    run = power_run_cycle(answer);
+    if (accepted)
+      fw_check(fetch > run && run > release_cycle, $sformatf(
+               "%s: accepted, descriptor fetched in cycle %0d, back in Q_RUN in cycle %0d", where,
+               fetch, run));
+    else
+      fw_check(fetch > 0 && fetch < release_cycle, $sformatf(
+               "%s: denied, descriptor fetched in cycle %0d, request released in cycle %0d", where,
+               fetch, release_cycle));
+
+    // No transfer while stopped. qactive follows psel alone before the
+    // doorbell's setup phase and after the record's write response, and is
+    // high from the one to the other. The cycle after the response is left
+    // out, because the ring has work until CONS advances and the interface
+    // note does not say in which cycle that happens.
+    record_b = race_record_b(0, job.index);
+    stray = 0;
+    active_missing = 0;
+    active_stray = 0;
+    first_missing = "";
+    first_stray = "";
+    foreach (power_log[i]) begin
+      power_sample_t x = power_log[i];
+      bit busy = x.cycle + 1 >= access && x.cycle <= record_b;
+      bit after = x.cycle == record_b + 1;
+      if (x.axi_valid && !x.qacceptn) stray++;
+      if (!busy && !after && x.qactive != x.psel) begin
+        if (active_stray == 0)
+          first_stray = $sformatf("first in cycle %0d with qactive %0d psel %0d", x.cycle,
+                                  x.qactive, x.psel);
+        active_stray++;
+      end
+      if (busy && !x.qactive) begin
+        if (active_missing == 0) first_missing = $sformatf("first in cycle %0d", x.cycle);
+        active_missing++;
+      end
+    end
+    fw_check(stray == 0, $sformatf("%s: AXI valid in %0d cycles with qacceptn low", where, stray));
+    fw_check(active_stray == 0, $sformatf(
+             "%s: qactive differs from psel in %0d cycles with no work and no job, %s (doorbell %0d, record response %0d)",
+             where, active_stray, first_stray, access, record_b));
+    fw_check(active_missing == 0, $sformatf(
+             "%s: qactive low in %0d cycles from the doorbell to the record's response, %s", where,
+             active_missing, first_missing));
+    $display("NOTE %s: qreqn low in cycle %0d, Q_REQUEST %0d, doorbell %0d, %s, descriptor AR %0d cycles from Q_REQUEST",
+             where, request, q, access, accepted ? "accepted" : "denied", longint'(fetch - q));
+  endtask
+
+  task test_qch_request_race();
+    test_start();
+    race_monitor_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(0, 4, 1);
+    power_log_on = 1;
+    fork
+      power_log_ports();
+    join_none
+
+    for (int offset = -7; offset <= 4; offset++) power_race_point(offset);
+
+    power_log_on = 0;
+    race_monitor_on = 0;
+    fw_check(power_race_answers[0] > 0 && power_race_answers[1] > 0, $sformatf(
+             "qch_request_race: %0d denials and %0d accepts, the sweep must reach both",
+             power_race_answers[0], power_race_answers[1]));
+    fw_check(power_race_job_first > 0,
+             "qch_request_race: no denial by a job opened ahead of Q_REQUEST");
+    $display("NOTE qch_request_race: %0d denials, %0d of them by a job opened ahead of Q_REQUEST, %0d accepts",
+             power_race_answers[0], power_race_job_first, power_race_answers[1]);
+    u_mem.set_latency(1, 16);
+    fw_finish("qch_request_race");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -969,6 +1300,8 @@ task automatic run_test_power(input string name, output bit found);
     "clear_bus_error": tests.test_clear_bus_error();
     "qch_psel": tests.test_qch_psel();
     "qch_doorbell": tests.test_qch_doorbell();
+    "qch_clock_stop": tests.test_qch_clock_stop();
+    "qch_request_race": tests.test_qch_request_race();
     default: found = 0;
   endcase
 endtask
