@@ -55,11 +55,18 @@ Structure
      - The cover points of the test plan, from the APB, AXI, TRNG, key and
        Q-Channel ports.
 
-The clock runs at 400 MHz (2.5 ns). The tests' firmware helpers and the tests
-themselves are included into the module (``rpk_fw.svh`` and
-``rpk_tests.svh``), so they call the API below without a hierarchical prefix
-and reach the models as ``u_mem``, ``u_trng``, ``u_km`` and ``u_qch``. The log
-record types and the seeded generator live in ``rpk_tb_pkg``.
+The clock runs at 400 MHz (2.5 ns). ``rpk_top`` gets it through a gate in
+the testbench (``dut_clk``), which stands for the SoC's clock controller.
+The models, checkers, monitors and tests stay on ``clk`` and keep running
+while the design's clock is stopped. The gate's enable changes on the
+falling edge of ``clk``, so no pulse is cut short, and with the gate open
+``dut_clk`` has the edges of ``clk`` in the same time step.
+
+The tests' firmware helpers and the tests themselves are included into the
+module (``rpk_fw.svh`` and ``rpk_tests.svh``), so they call the API below
+without a hierarchical prefix and reach the models as ``u_mem``,
+``u_trng``, ``u_km`` and ``u_qch``. The log record types and the seeded
+generator live in ``rpk_tb_pkg``.
 
 The testbench drives every port 0.2 ns after the rising edge, with blocking
 assignments. We do not drive with nonblocking assignments from tasks because
@@ -143,6 +150,18 @@ Test API
        memory model is reset too and drops its transactions in flight.
        Without it the memory keeps them, which is legal only after a granted
        Q-Channel request.
+   * - ``design_clock_stop()``
+     - Stops ``dut_clk`` after the current cycle and returns once the gate
+       has closed. It is an error unless ``qreqn``, ``qacceptn`` and
+       ``qdeny`` are all low (a granted Q_STOPPED).
+   * - ``design_clock_hold(cycles, changes, first)``
+     - Waits ``cycles`` cycles of ``clk`` and compares every output port of
+       ``rpk_top`` 0.4 ns after each rising and each falling edge with its
+       value at the start. Returns the count of changes and the first one.
+       A ``dut_clk`` edge in that time is an error.
+   * - ``design_clock_start()``
+     - Opens the gate again. The first design edge is the next rising edge
+       of ``clk``.
    * - ``tb_error(msg)``
      - Prints ``ERROR: <msg> (cycle <n>)`` and counts an error.
    * - ``irq_w``
@@ -158,6 +177,9 @@ transfer unless the next task is called in the same time step, which gives a
 back-to-back transfer. Tasks called from parallel threads take turns.
 ``dut_reset`` returns just after ``rst_n`` rises, so an APB task called
 straight after it starts its setup phase in the first cycle after reset.
+An APB task called while the design's clock is stopped is an error and
+returns ``pslverr`` without a transfer, because the SoC cannot reach the
+block then.
 
 AXI4 memory model
 -----------------
@@ -273,13 +295,16 @@ Other models
        included, is dropped. ``stream_done()`` is true when no word is left.
        A new ``load_stream`` replaces a stream not yet sent.
    * - Q-Channel
-     - ``request(accepted)``, ``release_request()``,
-       ``set_response_timeout(cycles)``, ``last_response``, ``accepts``,
-       ``denials``, ``qactive_cycles``
+     - ``request(accepted)``, ``request_now(accepted)``,
+       ``release_request()``, ``set_response_timeout(cycles)``,
+       ``last_response``, ``accepts``, ``denials``, ``qactive_cycles``
      - ``request`` waits for Q_RUN, lowers ``qreqn`` and waits for
        ``qacceptn`` low (accepted) or ``qdeny`` high (denied).
-       ``release_request`` raises ``qreqn`` and waits for Q_RUN through
-       Q_EXIT or Q_CONTINUE. ``release`` is a keyword, hence the name.
+       ``request_now`` lowers ``qreqn`` at once with a blocking assignment,
+       for a caller that has placed itself in a cycle after the drive skew,
+       and is an error outside Q_RUN. ``release_request`` raises ``qreqn``
+       and waits for Q_RUN through Q_EXIT or Q_CONTINUE. ``release`` is a
+       keyword, hence the name.
 
 The TRNG reports ``trng_ready`` high while ``rst_n`` is low. The key manager
 reports ``km_req`` or ``km_ready`` high from the second edge of a reset on,
@@ -289,9 +314,11 @@ every cycle out of reset: ``qacceptn`` and ``qdeny`` never change together,
 ``qacceptn`` low with ``qdeny`` high never occurs, ``qacceptn`` falls and
 ``qdeny`` rises only on a pending request, and ``qacceptn`` rises and
 ``qdeny`` falls only with ``qreqn`` high. It also checks its own ``qreqn``
-changes. A device that neither accepts nor denies within the response
-timeout (default 10,000 cycles) is an error, and ``qreqn`` then stays low
-because the controller cannot leave Q_REQUEST.
+changes, and reports a change of ``qreqn`` and a release while the
+design's clock is stopped, because a controller restarts the clock before
+it raises ``qreqn``. A device that neither accepts nor denies within the
+response timeout (default 10,000 cycles) is an error, and ``qreqn`` then
+stays low because the controller cannot leave Q_REQUEST.
 
 The model keeps ``qreqn`` high unless a test calls ``request``, and it
 leaves ``qreqn`` as it is across a reset, so a test can hold a granted

@@ -591,6 +591,46 @@ of ``rpk_tb``, which also watch every other test.
        record must find every unit buffer, the working half and the read
        data of all four scratchpad banks zero (*Ruacana-PKE interface*,
        section Secret jobs).
+   * - ``qch_clock_stop``
+     - seeds 311, 411
+     - An RSA-576 key is loaded into slot 2 and a 300-bit EXP key into slot
+       5. After a granted request, an ``RSA_CRT_PRIV`` with ``BLIND`` and
+       ``VERIFY`` and a ``MODEXP_SEC`` with ``SLOT_EXP`` are posted on the
+       secure ring 0, a 512-bit ``MODMUL`` and a 256-bit ``MODEXP_PUB`` on
+       the non-secure ring 1, and both doorbells are written. ``PROD`` must
+       read back, ``CONS`` and ``RING_STATUS.ACTIVE`` must not move and
+       ``qactive`` must rise. The testbench then stops ``dut_clk`` for 600
+       cycles while the memory, TRNG, key manager and Q-Channel models run
+       on, and no output port of ``rpk_top`` may change in either phase of
+       any of those cycles. After the restart the block must stay in
+       Q_STOPPED for 32 cycles with no AXI request and no gated clock edge.
+       Once ``qreqn`` rises all four jobs must match the model. The slots
+       must then hold their keys in the vault and run ``RSA_CRT_PRIV``
+       without flags and with ``BLIND`` and ``VERIFY``, and ``MODEXP_SEC``.
+       A second stop of 300 cycles with nothing waiting must keep
+       ``qactive`` low, and jobs must run after it.
+   * - ``qch_request_race``
+     - seeds 310, 410
+     - A 64-bit job's doorbell is aimed at each cycle from 7 before to 4
+       after the Q_REQUEST cycle, with a fixed 4-cycle memory. The
+       Q-Channel model lowers ``qreqn`` three cycles ahead of Q_REQUEST
+       (two synchronizer flops, then the state). The Q_REQUEST cycle is
+       taken as the cycle before the answer and the doorbell's cycle as its
+       access phase, and both must land where aimed. A doorbell in the
+       Q_REQUEST cycle or the one after has ``psel`` high in Q_REQUEST and
+       must be denied. One in the cycle before, or two or more cycles
+       after, must be accepted. An earlier one is denied if its job opened
+       before Q_REQUEST and accepted otherwise. A denial must see the
+       descriptor fetched before the release. An acceptance must see
+       ``CONS`` and ``RING_STATUS.ACTIVE`` unchanged and no gated clock edge
+       for 64 cycles, and the fetch only after the return to Q_RUN. At
+       every point no ``ARVALID``, ``AWVALID`` or ``WVALID`` may be high
+       with ``qacceptn`` low, ``qactive`` must be high from the doorbell's
+       setup phase to the record's write response and equal ``psel`` from
+       the second cycle after the response on and before the doorbell, and
+       the job must be fetched once and match the model.
+       The sweep must reach both answers and a denial by a job that opened
+       before Q_REQUEST.
 
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
 which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
@@ -610,8 +650,26 @@ Known issues and gaps in these tests:
   interface* gives the two-flop synchronizer and the one-cycle states but
   no total. ``qch`` in ``make test`` measured 6 cycles for the answer and
   5 for the exit, with ``rpk_pwr`` in place.
-* A request is not aimed at the single Q_REQUEST cycle, so the rule that no
-  job starts in Q_REQUEST is not tested on its own.
+* *Ruacana-PKE interface* (section Power control) decides a request on
+  ``quiet``, and ``psel`` high makes the block not quiet, so a doorbell
+  whose setup or access phase falls in the Q_REQUEST cycle is always
+  denied, whatever its job does. The note does not say in which cycle
+  ``quiet`` is read for the answer. ``qch_request_race`` reads it in the
+  Q_REQUEST cycle.
+* The interface note gives no delay from a ``PROD`` write to the start of
+  its job, so ``qch_request_race`` accepts either answer for a doorbell two
+  or more cycles before Q_REQUEST. It does not check that the answers of
+  those points change only once along the sweep.
+* The interface note does not say in which cycle ``CONS`` advances after a
+  record's write response, and the ring has work until it does, so
+  ``qch_request_race`` does not check ``qactive`` in the cycle after the
+  response. In these runs the block kept ``qactive`` high in that cycle.
+* In Q_STOPPED the block is still with its clock running as well, so the
+  output check of ``qch_clock_stop`` would also pass if the testbench's
+  gate did not close. The stop shows that the waiting doorbells, the
+  ``qreqn`` synchronizer, the Q-Channel state and the key slots survive a
+  stopped clock. The testbench counts ``dut_clk`` edges during the stop,
+  which fails on a gate that does not close.
 * The key manager model offers words only while ``km_req`` is high, as the
   interface asks, so the first-cycle check of the key port is that
   ``km_req`` and ``km_ready`` stay low while a stream waits. A key manager
@@ -1368,6 +1426,17 @@ Q-Channel
    * - ``cp_qch_accept``
      - ``qacceptn`` falls, request granted
      - ``qch`` seed 81
+   * - ``cp_qch_doorbell_request``
+     - ``PROD`` write access phase in the Q_REQUEST cycle, the cycle before
+       the answer
+     - ``qch_request_race`` seed 310
+   * - ``cp_qch_accept_work``
+     - ``qacceptn`` falls with ``qactive`` high and ``psel`` low, a doorbell
+       waiting at the grant
+     - ``qch_request_race`` seed 310
+   * - ``cp_qch_clock_stop_work``
+     - ``dut_clk`` stopped for 256 cycles in Q_STOPPED with ``qactive`` high
+     - ``qch_clock_stop`` seed 311
 
 Some points of the earlier prose list are not cover properties:
 
@@ -1550,7 +1619,8 @@ own. They are covered by the tests below instead.
        q = 13 are not run.
    * - A doorbell after a granted quiescence request
      - ``qch`` writes a doorbell in Q_STOPPED, sees ``qactive`` rise and the
-       job run after the release. No test stops ``clk``. That ``psel``
+       job run after the release. ``qch_clock_stop`` also stops the design's
+       clock for 600 cycles with jobs on two rings waiting. That ``psel``
        alone makes the block not quiet is checked by the host unit bench
        and at the top level by ``qch_psel``, and that a request without
        ``quiet`` is denied by the power-control unit bench.
