@@ -292,6 +292,8 @@ Interrupts
 ``DONE`` is set when a record's write response returns with OKAY. ``ERROR``
 is set when a record's write response is SLVERR or DECERR. In that case the
 consumer index still advances, ``ENABLE`` is cleared and ``HALTED`` is set.
+``CONS``, ``DONE`` and ``ERROR`` change at the clock edge that ends the cycle
+after the response handshake, and the job counts as open until that edge.
 ``irq`` is the OR over rings of ``IRQ_STATUS & IRQ_ENABLE``, taken from a
 flop, so it changes one cycle after the status or enable bit that moves it.
 When a W1C write and a new event hit the same bit in one cycle, the bit ends
@@ -959,6 +961,18 @@ not quiet, also in Q_STOPPED, so a request in that time is denied. Doorbells
 and every other APB access work in Q_STOPPED while ``clk`` runs, and jobs
 wait until Q_RUN. ``qactive`` is high while the block is not quiet, while an
 enabled ring has work, and while ``psel`` is high.
+
+The request is decided on ``quiet`` in the Q_REQUEST cycle. An APB transfer
+with ``psel`` high in that cycle therefore gives Q_DENIED. A doorbell written
+shortly before Q_REQUEST meets the request in one of two ways, and the order
+is free: either its job opens before the Q_REQUEST cycle and the request is
+denied, or the job has not opened by then, the request is accepted,
+``qactive`` stays high, and the job starts after Q_EXIT. A job that has not
+opened by the Q_REQUEST cycle never opens in it.
+
+In Q_STOPPED the SoC may stop ``clk``. Every register, key slot and pending
+doorbell keeps its state, and when ``clk`` runs again the block carries on
+from Q_STOPPED as before. ``qreqn`` must stay low while ``clk`` is stopped.
 
 Reset
 -----
