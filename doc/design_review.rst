@@ -8,7 +8,8 @@ of the plan against the requirements added the cases R14 to R19, and a
 code review of the public path added R20 and R21. R22 and R23 were
 found by the top-level tests of the secret path and are kept here because
 they changed a rule. A code review of the secret path and of power control
-added R24 to R29, and the ring proof of ``make formal`` found R30. Every
+added R24 to R29, and the ring proof of ``make formal`` found R30. A review
+of the coverage, formal, gate-level and layout work added R31 to R35. Every
 finding is listed below with its failing case, its severity, the fix now in
 the design or the specification, and the test or run that covers it.
 
@@ -307,3 +308,58 @@ Tests are named as in the test plan (``make sim T=<name>``).
        abort.
      - ``formal_ring_prove`` (``make formal``), and the ring-order checker
        in every top-level test.
+   * - R31
+     - The ring proof shows that no descriptor is duplicated or reordered,
+       but a scheduler that never serves a ready ring passes it, and so
+       does the ring checker of the simulations.
+     - medium
+     - A ready ring waits for at most three jobs of other rings and four
+       free scheduler cycles, which is proved and asserted in every test.
+       Under stated answer bounds of the units, the proof also bounds the
+       cycles from FETCH to record. A copy of the scheduler that skips
+       ring 2, a deliberate test bug, fails the proof and six top-level
+       tests on the new assertions.
+     - ``formal_ring_prove`` and ``formal_ring_progress`` (``make
+       formal``), and the ring-order checker in every top-level test.
+   * - R32
+     - No test stopped ``clk`` after a granted Q-Channel request, and no
+       test aimed a doorbell at the Q_REQUEST cycle. The interface note did
+       not say on which cycle the request is decided or what a doorbell
+       meeting it does.
+     - low
+     - The interface note now decides the request on ``quiet`` in the
+       Q_REQUEST cycle, leaves free whether a doorbell written just before
+       opens its job first, and says that ``clk`` may stop in Q_STOPPED.
+       The testbench gates the block's clock.
+     - ``qch_clock_stop`` and ``qch_request_race``.
+   * - R33
+     - The sequencer's add/inv done flag is only right if no add/inv command
+       is issued while another is open. This was read in the routine table
+       and not asserted, so a routine-table change could break it silently.
+     - medium
+     - Two assertions in the sequencer checker. A routine-table copy that
+       issues a second compare without waiting, a deliberate test bug,
+       fires them in ``modmul`` at 61 bits and in the sequencer bench.
+     - The sequencer checker in every top-level test and in
+       ``dv/unit/expseq``.
+   * - R34
+     - The layout boundary rule put the far side's register at a fixed
+       150 ps after the clock edge. The scratchpad's macros are clocked
+       303 ps after it at BC, so its layout stopped in clock tree synthesis
+       with 1,006 input-to-macro endpoints short of hold.
+     - high
+     - Every unit's port delays are given from one of its own flop clock
+       pins (``-reference_pin``), so the far side follows the unit's own
+       tree at each corner. The scratchpad's macros stand in columns
+       around two channels on a core sized to them, which brought their
+       clock within reach of the flops'.
+     - ``make pnr`` for every unit under the new rule (synthesis note,
+       layout results).
+   * - R35
+     - Several release figures came from older trees than the RTL they
+       describe (``make synth``, ``make gls``, the cycle table and the
+       multiplier layouts).
+     - low
+     - ``make synth``, ``make gls`` and ``make cycles`` were run again on
+       this RTL. Layout figures count only under the new boundary rule.
+     - ``make synth``, ``make gls``, ``make cycles``, ``make pnr``.
