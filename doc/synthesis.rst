@@ -177,8 +177,8 @@ Flow settings
 * ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE`` and ``RPK_ASAP7``
   defined, so the wrappers instantiate ``fakeram_256x64``,
   ``fakeregfile_64x64`` and the ``ICGx1_ASAP7_75t_R`` clock gate.
-* ``SYNTH_MEMORY_MAX_BITS = 45056``. The only array above the flow's
-  4,096-bit limit is the micro-program ROM of ``rpk_expseq`` (512 x 88),
+* ``SYNTH_MEMORY_MAX_BITS = 55296``. The only array above the flow's
+  4,096-bit limit is the micro-program ROM of ``rpk_expseq`` (512 x 108),
   whose words are constants, so it maps to gates.
 * ``CORNERS = WC BC``. Both Liberty lists include the macro libraries, and
   the abstracts of laid-out blocks at their own corner.

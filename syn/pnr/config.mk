@@ -22,9 +22,9 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
-# The micro-program ROM of rpk_expseq (512 x 88) is the one array above the
+# The micro-program ROM of rpk_expseq (512 x 108) is the one array above the
 # flow's 4,096-bit limit. Its words are constants, so it maps to gates.
-export SYNTH_MEMORY_MAX_BITS = 45056
+export SYNTH_MEMORY_MAX_BITS = 55296
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \

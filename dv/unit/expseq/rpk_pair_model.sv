@@ -52,8 +52,11 @@ module rpk_pair_model
   assign ctl.busy = busy_q;
   assign ctl.product_done = done_q;
   assign ctl.clearing = clearing_q;
-  assign ctl.stream_valid = (stream_words.size() != 0) && (cycle >= stream_at);
-  assign ctl.stream_data = (stream_words.size() != 0) ? stream_words[0] : '0;
+  // A queue element cannot drive a continuous assignment.
+  always_comb begin
+    ctl.stream_valid = (stream_words.size() != 0) && (cycle >= stream_at);
+    ctl.stream_data  = (stream_words.size() != 0) ? stream_words[0] : '0;
+  end
   assign buf_port.gnt = buf_port.req && idle_q && !stall_q;
   assign buf_port.rvalid = pipe_valid_q[1];
   assign buf_port.rdata = pipe_data_q[1];
