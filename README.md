@@ -164,8 +164,8 @@ Verible formatting):
 
 Job cycles and multiplier products from `make cycles` (random memory
 latency, seed 1, from the descriptor fetch request to the record's AW; the
-largest cycle and product counts of the OK jobs of each size). The run was
-made on the tree before the last two RTL fixes:
+largest cycle and product counts of the OK jobs of each size), run on the
+RTL of this build:
 
 | Opcode | Bits | Jobs | Cycles, largest | `mont0` products | `mont1` products |
 |---|---|---|---|---|---|
@@ -225,8 +225,7 @@ weakness. A failing test that is listed as a known issue carries
   303 ps after the edge at BC against the 150 ps minimum input delay of
   the boundary rule. `rpk_expseq`, `rpk_host`, `rpk_dma` and `rpk_addinv`
   have no finished layout. Release 1.0 is therefore not declared.
-- The figures of `make synth` above predate the last two RTL fixes. They
-  are from synthesis only, before placement, at the slow corner, setup
+- The figures of `make synth` above are from synthesis only, before placement, at the slow corner, setup
   only, with ideal clocks. Some register arrays inside the units are
   mapped to flops rather than register-file macros.
 - Payload registers that load together with a valid flag have no reset:
@@ -236,8 +235,9 @@ weakness. A failing test that is listed as a known issue carries
   `m_axi_wlast` is unknown after reset until the first W beat, which AXI
   allows while `WVALID` is low.
 - Each laid-out unit is timed alone, with 30 percent of the period given
-  to the far side of every port. Paths between units are not timed
-  together, because there is no layout of the top level.
+  to the far side of every port and the far side clocked like one of the
+  unit's own flops. Paths between units are not timed together, because
+  there is no layout of the top level.
 
 ### Verification
 
@@ -247,11 +247,15 @@ weakness. A failing test that is listed as a known issue carries
   took 3,595 s of it and `make mutants` 2,068 s. On eight cores the run
   took 1,718 s (28.6 min). The secret-path tests at 3,072 and 4,096 bits
   run 4 to 9 minutes each on the coverage build.
-- The ring-order proof of `make formal` covers rings of 4 and 8 entries
-  with bases aligned to 64 KiB, with the host decode cut out, and it proves
-  that nothing is lost, duplicated or reordered, not that a record is
-  eventually written. Its two address properties are bounded at a depth
-  of 24 cycles, which reaches indices 0 to 3 only.
+- The ring proof of `make formal` covers rings of 4 and 8 entries with
+  bases aligned to 64 KiB, with the host decode cut out. Its progress
+  bounds in jobs and free scheduler cycles hold against a free
+  environment, but its cycle bounds (a record within 208 cycles of its
+  FETCH, a FETCH within 628 counted cycles of the ring becoming ready) hold
+  only under small answer bounds assumed for the DMA, sequencer, sweeps and
+  key port, and are sums of proven bounds rather than one proven counter.
+  Its two address properties are bounded at a depth of 24 cycles, which
+  reaches indices 0 to 3 only.
 - The scratchpad two-copy proof cuts each bank model to two rows, and no
   proof reads the ASAP7 macro branch of `rpk_ram_sp`. That the APB side
   has no path into the scratchpad was read in `rpk_top`, not proved. That
@@ -276,10 +280,14 @@ weakness. A failing test that is listed as a known issue carries
   in the branch figure.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
-- No test stops `clk` after a granted Q-Channel request. A doorbell in
-  Q_STOPPED is tested with `clk` running. A job that starts in the single
-  Q_REQUEST cycle is not aimed at, so the rule that none does is not tested
-  on its own.
+- `qch_request_race` accepts either answer for a doorbell two or more
+  cycles before Q_REQUEST, because the interface note leaves that order
+  free. The output check of `qch_clock_stop` would also pass with the clock
+  running in Q_STOPPED, and only the testbench's count of the block's clock
+  edges shows that the clock was stopped.
+- The rule that the sequencer issues an add/inv command only after the
+  previous one is done is asserted in simulation (`rpk_expseq_checker`),
+  not proved.
 
 ### Behaviour
 
