@@ -184,7 +184,10 @@ Flow settings
   the abstracts of laid-out blocks at their own corner.
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for the two macros,
   ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``.
-* ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1.
+* ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1,
+  except for ``rpk_spad``. The scratchpad is nearly all SRAM, so its die
+  is set to 124 by 204 um around the macro columns of its placement script
+  (Layout results).
 * The power grid is nested over three levels. ``rpk_mont_mul64`` takes the
   platform's block grid (``BLOCK_grid_strategy.tcl``: pins and ring on M4
   and M5) and routes no higher than M5. ``rpk_mont`` takes
@@ -392,11 +395,13 @@ exception.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr UNIT=<unit>``. Cells are the standard
-cells of the final layout (buffers, clock tree and tap cells included,
-fillers not). Slacks are from ``6_corners.rpt``, and run time and peak
-memory (largest process) from ``/usr/bin/time`` around the flow, with the
-flow on five cores beside other jobs.
+Each row is one run of ``make pnr UNIT=<unit>`` under the boundary rule
+above, on the RTL of this build. Cells are the standard cells of the final
+layout (buffers, clock tree and tap cells included, fillers not). Slacks
+are from ``6_corners.rpt``, and run time and peak memory (largest process)
+from ``/usr/bin/time`` around the flow. The flow ran on two or three cores
+each, with up to three layouts and other builds beside it, so the run
+times are long.
 
 .. list-table::
    :header-rows: 1
@@ -415,86 +420,136 @@ flow on five cores beside other jobs.
      - Peak memory
    * - ``rpk_mont_mul64``
      - whole, as a block
-     - 27,231
+     - 27,291
      - 0
      - 8,304
-     - 40.9 %
-     - +297.9 / 0
-     - +13.6 / +59.7
-     - 0
-     - 0
-     - 40 min
-     - 8,423 MiB
-   * - ``rpk_mont``
-     - two ``rpk_mont_mul64`` blocks, as a block
-     - 33,043
-     - 4
-     - 55,229
      - 41.0 %
-     - +403.3 / 0
-     - +10.4 / +41.9
+     - +119.6 / 0
+     - +15.6 / +59.3
      - 0
      - 0
-     - 91 min
-     - 14,469 MiB
+     - 26 min
+     - 8,205 MiB
+   * - ``rpk_addinv``
+     - whole
+     - 24,616
+     - 6
+     - 10,593
+     - 41.1 %
+     - +593.6 / 0
+     - +20.0 / +70.9
+     - 0
+     - 0
+     - 63 min
+     - 8,350 MiB
+   * - ``rpk_dma``
+     - whole
+     - 17,356
+     - 0
+     - 5,481
+     - 43.7 %
+     - +671.2 / 0
+     - +15.2 / +39.8
+     - 0
+     - 0
+     - 37 min
+     - 5,544 MiB
+   * - ``rpk_host``
+     - whole
+     - 13,239
+     - 0
+     - 4,112
+     - 43.2 %
+     - +156.6 / 0
+     - +15.0 / +43.5
+     - 0
+     - 0
+     - 26 min
+     - 4,434 MiB
+   * - ``rpk_expseq``
+     - whole
+     - 10,144
+     - 0
+     - 2,963
+     - 42.0 %
+     - +314.1 / 0
+     - +17.4 / +44.2
+     - 0
+     - 0
+     - 24 min
+     - 3,673 MiB
+   * - ``rpk_spad``
+     - whole, macros placed by script
+     - 11,527
+     - 16
+     - 23,963
+     - 50.0 %
+     - +279.4 / 0
+     - +0.8 / +51.9
+     - 0
+     - 0
+     - 31 min
+     - 5,857 MiB
    * - ``rpk_pwr``
      - whole
-     - 229
+     - 233
      - 0
      - 51
-     - 48.1 %
-     - +710.4 / 0
-     - +15.8 / +78.6
+     - 48.7 %
+     - +734.4 / 0
+     - +21.5 / +41.3
      - 0
      - 0
-     - 5 min
-     - 1,199 MiB
+     - 3 min
+     - 1,197 MiB
 
-``rpk_mont_mul64``, ``rpk_mont`` and ``rpk_pwr`` pass every check of
-``syn/pnr/report.py``. Two of these runs predate later changes to the
-layout settings:
+Every unit in the table passes every check of ``syn/pnr/report.py``.
+``rpk_mont`` and ``rpk_mont_pair`` have no layout under this rule yet.
+Under the earlier rule, with fixed minimum port delays of 150 ps,
+``rpk_mont`` passed every check with both multipliers as blocks (33,043
+cells, setup +403.3 ps, hold +10.4 ps at BC and +41.9 ps at WC, 91
+minutes, 14,469 MiB), before hold was repaired to a 20 ps margin. The
+pair's second run, with its macros placed by script, was stopped in
+detailed routing and has no result.
 
-* ``rpk_mont_mul64`` and ``rpk_mont`` were laid out before hold was
-  repaired to a 20 ps margin (``HOLD_SLACK_MARGIN``), with the repair
-  target at 0 ps. Both met hold without it.
-* The GDS merge of ``rpk_mont`` stopped because the multiplier's GDS was not
-  among the merged files. ``config.mk`` now adds every block's final GDS to
-  ``ADDITIONAL_GDS``, and the merge and the abstract were then run again on
-  the finished layout (the flow's ``do-gds`` and ``do-generate_abstract``
-  targets). Every check in the table comes from the full run.
+The scratchpad's hold slack at BC ends at +0.8 ps. Hold is repaired to
+20 ps after clock tree synthesis, and detailed routing took the rest.
 
-The first run of ``rpk_pwr`` failed hold at both corners. Its gated clock
-outputs were timed as data against the minimum output delay, which asks
-for 150 ps after the edge where the clock gate delivers about 60 ps, and
-``pwr.hold`` missed by 0.55 ps after detailed routing. The gated clocks are
-now generated clocks with no output delay, and hold is repaired to 20 ps.
+The scratchpad took three runs. The first, under the earlier rule, stopped
+in clock tree synthesis with 1,006 input-to-macro endpoints short of hold
+(worst -270 ps), which led to the present rule. The second, under the
+present rule with the macro placer's floorplan on a 175 um die, stopped at
+the same place with 673 endpoints (worst -156 ps). Its flops were clocked
+250 ps after the edge at BC and its macros 453 ps after it, 197 ps of that
+in the wire from one leaf buffer to a macro's clock pin, because the
+placer had spread the macros over the die with their pins facing away
+from each other. Since every SRAM pin is on one edge, the macros now stand
+in four columns of four, in pairs facing two 22 um channels, on a 124 by
+204 um die (``syn/pnr/macros_rpk_spad.tcl``). The third run repaired the
+remaining 375 endpoints with 662 buffers in clock tree synthesis and
+passed.
 
-The first run of ``rpk_spad`` stopped in clock tree synthesis. The hold
-repair found 1,006 endpoints short of hold, worst -270 ps, all on the SRAM
-macros' data, address and enable pins fed from input ports, and stopped at
-the resizer's buffer limit (``[ERROR RSZ-0060] Max buffer count
-reached``). The 16 macros span a 175 um die, and the clock reaches their
-pins 303 ps after the edge at BC, 161 ps of it in the wire from the ``clk``
-pin at the die edge to the root buffer. A path from an input port to a macro
-has only a buffer and the port multiplexer, so it arrives at about 200 ps
-against the 353 ps that hold needs. The 6 percent minimum input delay
-stands for a far-side clock tree that ends at 150 ps, which this unit's
-own tree does not match. No change has been made yet.
+The first run of ``rpk_expseq`` stopped in synthesis, because its
+micro-program ROM had grown to 512 x 108 bits, above the flow's memory
+limit of that time. The limit now matches the ROM.
 
-Earlier runs of ``rpk_mont`` found two other faults, both fixed. The first
-stopped in the power grid step (``[ERROR PDN-0006] VSS on M6 is blocked by
-obstructions on M7 for u_mul_ab``), because the multiplier had been laid
-out with the flat grid and routing up to M7. The second stopped in clock
-tree synthesis with 1,776 input endpoints short of hold, which led to the
-minimum boundary delay described under Constraints.
+Earlier runs found these faults, all fixed:
 
-The first run of ``rpk_mont_pair`` stopped in macro placement (``[ERROR
-MPL-0045] Cannot find a balanced partitioning for the clusters``) with its
-two 239 um blocks, so its macros are now placed by
-``syn/pnr/macros_rpk_mont_pair.tcl``.
-
-The second run, with the macros placed by script, was still routing when
-these figures were written.
+* The first run of ``rpk_pwr`` failed hold at both corners. Its gated
+  clock outputs were timed as data against the minimum output delay, and
+  are now generated clocks with no output delay.
+* The first run of ``rpk_mont`` stopped in the power grid step (``[ERROR
+  PDN-0006] VSS on M6 is blocked by obstructions on M7 for u_mul_ab``),
+  because the multiplier had been laid out with the flat grid and routing
+  up to M7. A later run stopped in clock tree synthesis with 1,776 input
+  endpoints short of hold, with minimum port delays of 50 ps from the
+  ideal edge. The GDS merge of ``rpk_mont`` also stopped once, because the
+  multiplier's GDS was not among the merged files, and ``config.mk`` now
+  adds every block's final GDS to ``ADDITIONAL_GDS``.
+* The first run of ``rpk_mont_pair`` stopped in macro placement (``[ERROR
+  MPL-0045] Cannot find a balanced partitioning for the clusters``) with
+  its two 239 um blocks, so its macros are placed by
+  ``syn/pnr/macros_rpk_mont_pair.tcl``.
 
 Gate-level checks
 -----------------

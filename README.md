@@ -155,10 +155,14 @@ Verible formatting):
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,718 s (28.6 min) on 8 cores, 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`), both 367 passed and 0 failed | `.ci/run` |
-| Layout of `rpk_mont_mul64` at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +297.9 ps, hold +13.6 ps (BC) and +59.7 ps (WC), 0 DRC, 27,231 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
-| Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) | the same | setup +403.3 ps, hold +10.4 ps (BC) and +41.9 ps (WC), 0 DRC, 33,043 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` |
-| Layout of `rpk_pwr` | the same | setup +710.4 ps, hold +15.8 ps (BC) and +78.6 ps (WC), 0 DRC, 229 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
-| Layout of `rpk_spad` | the same | stopped in clock tree synthesis, 1,006 input-to-macro endpoints short of hold, worst -270 ps | `make pnr UNIT=rpk_spad` |
+| Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
+| Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` |
+| Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` |
+| Layout of `rpk_host` at 400 MHz | the same | setup +156.6 ps, hold +15.0 ps (BC) and +43.5 ps (WC), 0 DRC, 13,239 cells, 4,112 um^2 | `make pnr UNIT=rpk_host` |
+| Layout of `rpk_spad` at 400 MHz | the same | setup +279.4 ps, hold +0.8 ps (BC) and +51.9 ps (WC), 0 DRC, 11,527 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` |
+| Layout of `rpk_expseq` at 400 MHz | the same | setup +314.1 ps, hold +17.4 ps (BC) and +44.2 ps (WC), 0 DRC, 10,144 cells, 2,963 um^2 | `make pnr UNIT=rpk_expseq` |
+| Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
+| Layout of `rpk_mont` and `rpk_mont_pair` | the same | not laid out under the present boundary rule | `make pnr UNIT=rpk_mont`, `make pnr UNIT=rpk_mont_pair` |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) |
 | Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) |
 
@@ -214,20 +218,17 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-- Layout (`make pnr`) passes every check for `rpk_mont_mul64`, `rpk_mont`
-  and `rpk_pwr` only (see the layout section of the synthesis note).
-  `rpk_mont_mul64` and `rpk_mont` were laid out before the hold repair
-  margin of 20 ps was set. `rpk_mont_pair` has no finished layout: its first run stopped in macro
-  placement, and its second, with the macros placed by script, was still
-  routing when these figures were written. `rpk_spad` stopped in
-  clock tree synthesis on 1,006 hold endpoints from its input ports to
-  the SRAM macros (worst -270 ps), because its macros' clock arrives
-  303 ps after the edge at BC against the 150 ps minimum input delay of
-  the boundary rule. `rpk_expseq`, `rpk_host`, `rpk_dma` and `rpk_addinv`
-  have no finished layout. Release 1.0 is therefore not declared.
-- The figures of `make synth` above are from synthesis only, before placement, at the slow corner, setup
-  only, with ideal clocks. Some register arrays inside the units are
-  mapped to flops rather than register-file macros.
+- Layout (`make pnr`) passes every check for every unit except
+  `rpk_mont` and `rpk_mont_pair`, which have not been laid out under the
+  present boundary rule (see the layout section of the synthesis note).
+  Under the earlier rule `rpk_mont` passed every check, and the pair's
+  second run was stopped in detailed routing. Release 1.0 is therefore not
+  declared.
+- The scratchpad layout meets hold at BC by 0.8 ps only.
+- The figures of `make synth` above are from synthesis only, before
+  placement, at the slow corner, setup only, with ideal clocks. Some
+  register arrays inside the units are mapped to flops rather than
+  register-file macros.
 - Payload registers that load together with a valid flag have no reset:
   the DMA's command and burst counters, the pair's step configuration, the
   output-pass registers of `rpk_mont` and the W-channel `WLAST` register.
