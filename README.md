@@ -137,24 +137,22 @@ cryptography package, and OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Verification and layout figures. The coverage and proof rows come from a
-run of `.ci/run` on this build before its last two commits, which moved the
-sequencer's coverage exclusions to the lines of the formatted source and
-changed documents; the coverage report was then run again on that run's
-data with the moved exclusions. The mutant and `.ci/run` rows come from the
-build before this one, which had ten fewer tests and none of the last RTL
-changes (the tied A-operand port of `rpk_mont`, the two fixes and the
-Verible formatting):
+Verification and layout figures. The coverage, proof, mutant and
+eight-core `.ci/run` rows come from one run of `.ci/run` on a clean clone
+of this build, with the `rpk_mont` layout running beside it at low
+priority. The two-core `.ci/run` figure comes from an older build with
+20 fewer checks and was not measured again. The layout rows come from
+`make pnr` on the RTL of this build:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
 | Line coverage of `rtl/` | at least 90 % | 99.6 % (2,422 of 2,432), 7 exclusions with reasons | `make coverage` |
 | Branch coverage of `rtl/` | at least 90 % | 98.6 % (1,032 of 1,047) | `make coverage` |
-| Cover points of `dv/cover_points.txt` | each hit | 143 of 143 | `make coverage` |
-| Ring proof: nothing lost, duplicated or reordered | proved | complete (`abc pdr`), with the two address properties bounded at depth 24 | `make formal` |
+| Cover points of `dv/cover_points.txt` | each hit | 146 of 146 | `make coverage` |
+| Ring proof: nothing lost, duplicated or reordered, and bounded progress | proved | complete (`abc pdr`, tasks `prove` and `progress`), with the cycle bounds under stated answer bounds of the units and the two address properties bounded at depth 24 | `make formal` |
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
-| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,718 s (28.6 min) on 8 cores, 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`), both 367 passed and 0 failed | `.ci/run` |
+| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,327 s (22.1 min) on 8 cores, 387 passed and 0 failed; 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`) on the older build, 367 passed and 0 failed | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` |
@@ -242,12 +240,14 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Verification
 
-- `.ci/run` misses its time target on two cores: 5,663 s (94.4 min) with
-  `taskset -c 6,7` against 90 minutes, while a layout ran on three other
-  cores. `make coverage`, which holds the test list and the unit benches,
-  took 3,595 s of it and `make mutants` 2,068 s. On eight cores the run
-  took 1,718 s (28.6 min). The secret-path tests at 3,072 and 4,096 bits
-  run 4 to 9 minutes each on the coverage build.
+- `.ci/run` missed its time target on two cores on an older build with 20
+  fewer checks: 5,663 s (94.4 min) with `taskset -c 6,7` against 90
+  minutes, while a layout ran on three other cores. It has not been
+  measured on two cores since, and the checks added since then make it
+  longer. `make coverage`, which holds the test list and the unit benches,
+  took 3,595 s of that run and `make mutants` 2,068 s. The secret-path
+  tests at 3,072 and 4,096 bits run 4 to 9 minutes each on the coverage
+  build.
 - The ring proof of `make formal` covers rings of 4 and 8 entries with
   bases aligned to 64 KiB, with the host decode cut out. Its progress
   bounds in jobs and free scheduler cycles hold against a free
