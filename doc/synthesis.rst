@@ -219,9 +219,11 @@ printed by ``syn/pnr/counts.py``). Cells are standard cells without the
 macros. The flow keeps only modules above its minimum size of 1,000 gate
 equivalents, so the few glue cells of ``rpk_host`` and all of ``rpk_pwr``
 land in ``rpk_top``. The host row is the sum of its three submodules, and
-the power row is the unit's own synthesis in the layout flow. The flow's
-total is 230,840 cells, against 208,953 from ``make synth``, which flattens
-the design and maps it with its own ``abc`` script.
+the power row is the unit's own synthesis in the layout flow. The two
+``rpk_mont`` instances differ by their tied A-operand port. The flow's
+total is 230,498 cells, against 209,130 from ``make synth``, which
+flattens the design and maps it with its own ``abc`` script. Both runs
+are on the RTL of this build.
 
 .. list-table::
    :header-rows: 1
@@ -232,12 +234,12 @@ the design and maps it with its own ``abc`` script.
      - Macros
      - Layout
    * - ``rpk_mont_pair`` with both multipliers
-     - 162,395
+     - 162,358
      - 10,402
      - 9
      - split, see below
    * - ``rpk_mont`` (one instance)
-     - 78,399
+     - 78,323 and 78,494
      - 4,922
      - 2
      - split, see below
@@ -252,23 +254,23 @@ the design and maps it with its own ``abc`` script.
      - 6
      - whole
    * - ``rpk_dma``
-     - 15,613
+     - 15,610
      - 2,997
      - 0
      - whole
    * - ``rpk_host``
-     - 13,752
+     - 13,713
      - 2,132
      - 0
      - whole
    * - ``rpk_expseq``
-     - 10,619
+     - 10,502
      - 1,031
      - 0
      - whole
    * - ``rpk_spad``
-     - 4,686
-     - 305
+     - 4,540
+     - 307
      - 16
      - whole
    * - ``rpk_pwr``
