@@ -353,8 +353,9 @@ Tests are named as in the test plan (``make sim T=<name>``).
        tree at each corner. The scratchpad's macros stand in columns
        around two channels on a core sized to them, which brought their
        clock within reach of the flops'.
-     - ``make pnr`` for every unit under the new rule (synthesis note,
-       layout results).
+     - ``make pnr`` under the new rule for every unit but
+       ``rpk_mont_pair``, which has no layout under it yet (synthesis
+       note, layout results).
    * - R35
      - Several release figures came from older trees than the RTL they
        describe (``make synth``, ``make gls``, the cycle table and the

@@ -420,6 +420,18 @@ times are long.
      - Unrouted nets
      - Run time
      - Peak memory
+   * - ``rpk_mont``
+     - two ``rpk_mont_mul64`` blocks, as a block
+     - 30,703
+     - 4
+     - 55,229
+     - 40.7 %
+     - +116.0 / 0
+     - +2.4 / +55.2
+     - 0
+     - 0
+     - 57 min
+     - 13,764 MiB
    * - ``rpk_mont_mul64``
      - whole, as a block
      - 27,291
@@ -506,16 +518,14 @@ times are long.
      - 1,197 MiB
 
 Every unit in the table passes every check of ``syn/pnr/report.py``.
-``rpk_mont`` and ``rpk_mont_pair`` have no layout under this rule yet.
-Under the earlier rule, with fixed minimum port delays of 150 ps,
-``rpk_mont`` passed every check with both multipliers as blocks (33,043
-cells, setup +403.3 ps, hold +10.4 ps at BC and +41.9 ps at WC, 91
-minutes, 14,469 MiB), before hold was repaired to a 20 ps margin. The
-pair's second run, with its macros placed by script, was stopped in
+``rpk_mont`` takes the abstract of the ``rpk_mont_mul64`` run in the table.
+``rpk_mont_pair`` has no layout under this rule yet. Its second run under
+the earlier rule, with its macros placed by script, was stopped in
 detailed routing and has no result.
 
-The scratchpad's hold slack at BC ends at +0.8 ps. Hold is repaired to
-20 ps after clock tree synthesis, and detailed routing took the rest.
+The hold slack at BC ends at +0.8 ps in the scratchpad and +2.4 ps in
+``rpk_mont``. Hold is repaired to 20 ps after clock tree synthesis, and
+detailed routing took the rest.
 
 The scratchpad took three runs. The first, under the earlier rule, stopped
 in clock tree synthesis with 1,006 input-to-macro endpoints short of hold

@@ -160,7 +160,8 @@ priority. The two-core `.ci/run` figure comes from an older build with
 | Layout of `rpk_spad` at 400 MHz | the same | setup +279.4 ps, hold +0.8 ps (BC) and +51.9 ps (WC), 0 DRC, 11,527 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` |
 | Layout of `rpk_expseq` at 400 MHz | the same | setup +314.1 ps, hold +17.4 ps (BC) and +44.2 ps (WC), 0 DRC, 10,144 cells, 2,963 um^2 | `make pnr UNIT=rpk_expseq` |
 | Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
-| Layout of `rpk_mont` and `rpk_mont_pair` | the same | not laid out under the present boundary rule | `make pnr UNIT=rpk_mont`, `make pnr UNIT=rpk_mont_pair` |
+| Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) at 400 MHz | the same | setup +116.0 ps, hold +2.4 ps (BC) and +55.2 ps (WC), 0 DRC, 30,703 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` |
+| Layout of `rpk_mont_pair` (two `rpk_mont` blocks) | the same | not laid out under the present boundary rule | `make pnr UNIT=rpk_mont_pair` |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) |
 | Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) |
 
@@ -217,12 +218,12 @@ weakness. A failing test that is listed as a known issue carries
 ### Implementation
 
 - Layout (`make pnr`) passes every check for every unit except
-  `rpk_mont` and `rpk_mont_pair`, which have not been laid out under the
-  present boundary rule (see the layout section of the synthesis note).
-  Under the earlier rule `rpk_mont` passed every check, and the pair's
-  second run was stopped in detailed routing. Release 1.0 is therefore not
-  declared.
-- The scratchpad layout meets hold at BC by 0.8 ps only.
+  `rpk_mont_pair`, which has not been laid out under the present boundary
+  rule (see the layout section of the synthesis note). Its second run
+  under the earlier rule was stopped in detailed routing. Release 1.0 is
+  therefore not declared.
+- The scratchpad and `rpk_mont` layouts meet hold at BC by 0.8 ps and
+  2.4 ps only.
 - The figures of `make synth` above are from synthesis only, before
   placement, at the slow corner, setup only, with ideal clocks. Some
   register arrays inside the units are mapped to flops rather than
