@@ -656,17 +656,15 @@ Known issues and gaps in these tests:
 * *Ruacana-PKE interface* (section Power control) decides a request on
   ``quiet``, and ``psel`` high makes the block not quiet, so a doorbell
   whose setup or access phase falls in the Q_REQUEST cycle is always
-  denied, whatever its job does. The note does not say in which cycle
-  ``quiet`` is read for the answer. ``qch_request_race`` reads it in the
-  Q_REQUEST cycle.
-* The interface note gives no delay from a ``PROD`` write to the start of
-  its job, so ``qch_request_race`` accepts either answer for a doorbell two
-  or more cycles before Q_REQUEST. It does not check that the answers of
-  those points change only once along the sweep.
-* The interface note does not say in which cycle ``CONS`` advances after a
-  record's write response, and the ring has work until it does, so
-  ``qch_request_race`` does not check ``qactive`` in the cycle after the
-  response. In these runs the block kept ``qactive`` high in that cycle.
+  denied, whatever its job does. The note reads ``quiet`` in the Q_REQUEST
+  cycle, and so does ``qch_request_race``.
+* The interface note leaves free whether a doorbell written shortly before
+  Q_REQUEST opens its job first, so ``qch_request_race`` accepts either
+  answer for a doorbell two or more cycles before Q_REQUEST. It does not
+  check that the answers of those points change only once along the sweep.
+* ``CONS`` advances at the end of the cycle after a record's write
+  response, and the job counts as open until then, so
+  ``qch_request_race`` requires ``qactive`` high in that cycle.
 * In Q_STOPPED the block is still with its clock running as well, so the
   output check of ``qch_clock_stop`` would also pass if the testbench's
   gate did not close. The stop shows that the waiting doorbells, the

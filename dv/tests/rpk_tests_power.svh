@@ -1222,10 +1222,9 @@ class rpk_tests_power extends rpk_tests_keys;
                fetch, release_cycle));
 
     // No transfer while stopped. qactive follows psel alone before the
-    // doorbell's setup phase and after the record's write response, and is
-    // high from the one to the other. The cycle after the response is left
-    // out, because the ring has work until CONS advances and the interface
-    // note does not say in which cycle that happens.
+    // doorbell's setup phase and once CONS has advanced, and is high from the
+    // one to the other. CONS advances at the end of the cycle after the
+    // record's write response, so that cycle still counts as busy.
     record_b = race_record_b(0, job.index);
     stray = 0;
     active_missing = 0;
@@ -1234,10 +1233,9 @@ class rpk_tests_power extends rpk_tests_keys;
     first_stray = "";
     foreach (power_log[i]) begin
       power_sample_t x = power_log[i];
-      bit busy = x.cycle + 1 >= access && x.cycle <= record_b;
-      bit after = x.cycle == record_b + 1;
+      bit busy = x.cycle + 1 >= access && x.cycle <= record_b + 1;
       if (x.axi_valid && !x.qacceptn) stray++;
-      if (!busy && !after && x.qactive != x.psel) begin
+      if (!busy && x.qactive != x.psel) begin
         if (active_stray == 0)
           first_stray = $sformatf("first in cycle %0d with qactive %0d psel %0d", x.cycle,
                                   x.qactive, x.psel);
