@@ -193,6 +193,15 @@ When the RTL was brought to the Verible format, rows m34, m35 and m36 were
 re-aligned to the formatted source (line number, and the spacing of the old
 and new text), and their mutations are unchanged.
 
+When the A operand source of ``rpk_mont`` became a port instead of a
+parameter, the lines of m10, m23, m24 and m25 moved up by one. Their line
+numbers in the table were corrected and their text is unchanged. Every
+other row of the table holds its old text exactly on its own line. The four
+rows were then run on their own (``dv/mutants/run.sh m10 m23 m24 m25`` with
+``MUTANT_JOBS=2``). The mont reference run passed, every mutant was applied
+at its own line with no ``moved`` note, and all four were killed by the
+mont bench's assertions.
+
 Result lines
 ~~~~~~~~~~~~
 
@@ -332,7 +341,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m10
      - mont
      - control
-     - ``rpk_mont.sv:182``
+     - ``rpk_mont.sv:181``
      - ``||``
      - ``&&``
      - ``unit:mont``
@@ -412,7 +421,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m23
      - mont
      - datapath
-     - ``rpk_mont.sv:417``
+     - ``rpk_mont.sv:416``
      - ``+``
      - ``-``
      - ``unit:mont``
@@ -420,7 +429,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m24
      - mont
      - datapath
-     - ``rpk_mont.sv:43``
+     - ``rpk_mont.sv:42``
      - ``&``
      - ``|``
      - ``unit:mont``
@@ -428,7 +437,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m25
      - mont
      - datapath
-     - ``rpk_mont.sv:261``
+     - ``rpk_mont.sv:260``
      - ``+``
      - ``-``
      - ``unit:mont``
@@ -609,8 +618,3 @@ Limits
   expected), and the DMA bench failed on the unchanged tree in one rerun (a
   valid or ready output high in reset). Those verdicts were dropped, and the
   rows were run again once the benches passed on the unchanged tree.
-- The lines of m10, m23, m24 and m25 now sit one line above the line
-  numbers of the table, because a port was added to ``rpk_mont`` above
-  them. Their text is unchanged, so ``apply.py`` finds each of them and
-  prints its ``moved`` note. The results above were taken before that
-  change.
