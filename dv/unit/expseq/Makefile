@@ -128,7 +128,7 @@ real: $(RTL) $(DV)
 	done
 
 lint:
-	verilator --lint-only -Wall --top-module rpk_expseq_tb $(RTL) $(DV)
+	verilator --lint-only -Wall --top-module rpk_expseq_tb $(ROOT)/dv/unit/expseq/lint.vlt $(RTL) $(DV)
 	slang --top rpk_expseq_tb $(RTL) $(DV)
 
 cases:

@@ -580,12 +580,14 @@ module rpk_expseq_tb;
   // IDLE WATCHDOG
   // The waits for idle have no cycle limit of their own, so a sequencer that
   // never returns to idle after a failed case is stopped here.
-  int unsigned busy_cycles = 0;
+  // The count has no initial value and is not checked in reset, because the
+  // first clock edge falls in reset and clears it.
+  int unsigned busy_cycles;
 
   always @(posedge clk) begin
     if (!rst_n || job.idle) busy_cycles <= 0;
     else busy_cycles <= busy_cycles + 1;
-    if (busy_cycles > 2 * Watchdog) $fatal(1, "expseq_tb: not idle for %0d cycles", busy_cycles);
+    if (rst_n && busy_cycles > 2 * Watchdog) $fatal(1, "expseq_tb: not idle for %0d cycles", busy_cycles);
   end
 
 endmodule
