@@ -501,7 +501,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m34
      - expseq
      - control
-     - ``rpk_expseq.sv:378``
+     - ``rpk_expseq.sv:392``
      - ``1'b0``
      - ``1'b1``
      - ``unit:expseq``
@@ -509,7 +509,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m35
      - expseq
      - control
-     - ``rpk_expseq.sv:381``
+     - ``rpk_expseq.sv:395``
      - ``1'b0``
      - ``1'b1``
      - ``unit:expseq``
@@ -517,7 +517,7 @@ did not finish in it, with the verdict of the previous full run.
    * - m36
      - expseq
      - datapath
-     - ``rpk_expseq.sv:209``
+     - ``rpk_expseq.sv:213``
      - ``+``
      - ``-``
      - ``unit:expseq``
