@@ -479,12 +479,17 @@ first failing check in this order gives the status:
    * - ``bits`` outside 2 to 4,096 (128 to 4,096 for an RSA ``KEY_LOAD``),
        ``ebits`` outside 1 to 4,096 where the exponent is in memory,
        ``ebits`` not 0 for ``MODEXP_SEC`` with ``SLOT_EXP``, an operand
-       length above 8*s bytes (the exponent's above 8*ceil(ebits/64)), or
-       ``len_out`` outside ceil(bits/8) to 8*s
+       length above 8*s bytes (the exponent's above 8*ceil(ebits/64)),
+       ``len_out`` outside ceil(bits/8) to 8*s, or ``len_out`` not 8*s for
+       ``RSA_CRT_PRIV`` and ``MODEXP_SEC`` with ``SLOT_EXP``
      - ``BAD_SIZE``
    * - An address of a used operand or the output with bits 63:40 set, or
        whose last byte lies above 2^40 - 1
      - ``BAD_ADDRESS``
+
+A slot keeps no bit length, and its modulus has only a nonzero top word, so
+it can be longer than ``bits``. A job on a slot therefore writes all 8*s
+bytes of its result.
 
 Only the operands an opcode uses are checked, and a used ``len_n`` must also
 be at least 1. An operand of length 0 is checked only for address bits
@@ -833,6 +838,10 @@ may hold a word for any time. Words are taken only by jobs with ``BLIND``:
      - s - 1 (the base blinding factor r, below 2^(64(s-1))) and 2 (the
        exponent blinding factors of the two halves)
 
+An exponent blinding factor is the word taken with bit 63 set, so it is
+never 0 and a blinded exponent never equals the key's exponent. The words of
+the base blinding factor are used as taken.
+
 A routine that waits stalls until a word arrives. A wait cycle is a cycle in
 which ``trng_ready`` is high and ``trng_valid`` is low. The engine counts wait
 cycles in a row, and any other cycle sets the count back to 0, so it
@@ -867,7 +876,7 @@ fixed by the descriptor:
    * - In an EXP slot
      - 64s
    * - In a prime EXP slot with ``BLIND``
-     - 64(s + 1), on x + r(N - 1) with a 64-bit TRNG word r
+     - 64(s + 1), on x + r(N - 1) with r a TRNG word with bit 63 set
 
 0^0 is 1, with and without ``BLIND``. The job's cycle count and product
 counts depend only on the opcode, flags, ``bits``, ``ebits`` and the memory
@@ -884,7 +893,7 @@ the subtraction. Options:
 
 * ``BLIND``: the base is multiplied by r^e mod n for a random r below
   2^(64(s-1)), and the result by r^-1 mod n. Each half's exponent is blinded
-  as dp + r_p(p - 1) and dq + r_q(q - 1) with 64-bit r_p and r_q, so each
+  as dp + r_p(p - 1) and dq + r_q(q - 1) with r_p and r_q TRNG words with bit 63 set, so each
   ladder takes 64(h + 1) steps.
 * ``VERIFY``: the result s is raised to e mod n and compared with m. On a
   mismatch the job ends with ``VERIFY_FAULT`` and nothing is written to the
