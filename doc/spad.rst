@@ -255,6 +255,12 @@ clear writes only zeros above the stream and the vault takes no sequencer
 writes. Reset also requests a scrub, which runs once the reset sweep has
 left the bank, so a word read before the reset does not stay on the output.
 
+In the ASAP7 build a bank is four macros of 256 rows, and the scrub read
+reaches only the macro that holds row 1,023. The other three keep the last
+word they read on their own outputs until their next access. Those outputs
+sit behind the bank's row select, which follows the macro of the last
+access, so no port and no unit sees them.
+
 A sweep write leaves the old contents of the written row on the output.
 ``SWEEP_SLOT`` and ``SWEEP_ALL`` end on a row that holds only zeros (words
 254 and 255 of a slot), so they leave zero behind them. The header write of

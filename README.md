@@ -228,9 +228,12 @@ weakness. A failing test that is listed as a known issue carries
   placement, at the slow corner, setup only, with ideal clocks. Some
   register arrays inside the units are mapped to flops rather than
   register-file macros.
-- Payload registers that load together with a valid flag have no reset:
-  the DMA's command and burst counters, the pair's step configuration, the
-  output-pass registers of `rpk_mont` and the W-channel `WLAST` register.
+- Payload registers that load together with a valid flag or a state have
+  no reset: the DMA's command and burst counters, the pair's step
+  configuration, the output-pass registers of `rpk_mont`, the W-channel
+  `WLAST` register, the decode results and check flags of
+  `rpk_host_decode`, and the scheduler's descriptor, phase, ring attribute
+  and record address registers.
   Each is read only while its valid flag, which is reset, is set, but
   `m_axi_wlast` is unknown after reset until the first W beat, which AXI
   allows while `WVALID` is low.
@@ -269,6 +272,11 @@ weakness. A failing test that is listed as a known issue carries
   after a `qreqn` change. Some host registers (`desc_addr_q`,
   `record_addr_q`, `irq_q`) load in every cycle and hold their value when
   idle, so they pass the monitor while their flops are clocked.
+- In the ASAP7 build each vault bank is four SRAM macros, and the scrub
+  read after a vault access reaches only the macro of row 1,023. The other
+  three keep the last word they read, which can be a key word, on their own
+  outputs until their next access. No port or unit reads those outputs,
+  because the bank's row select follows the last access.
 - The scrub read of a zero row at the end of a working-half sweep is
   skipped in a bank that a port access reaches first, so that bank's
   output then holds the word of that access instead of zero. The clear
