@@ -355,6 +355,18 @@ starts while a word is on the port takes that word before it starves.
 a watcher samples ``trng_valid`` and ``trng_ready`` at every edge of those
 jobs.
 
+``secret_stress`` (class ``rpk_tests_secret_stress`` in
+``rpk_tests_secret_stress.svh``, derived from ``rpk_tests_secret``) runs
+jobs of four rings at once, so it cannot tie port events to a job by
+running the job alone. A watcher samples the ports every
+cycle and takes the running job from the last descriptor read in a ring's
+descriptor area. It counts that job's TRNG words and its longest wait, and
+when ``km_req`` rises it hands the job's key stream to the key manager, so
+``KEY_LOAD`` jobs of several rings can be waiting at once. It fails on
+``trng_ready`` after a wait of ``ENTROPY_TIMEOUT`` cycles, on ``km_req`` for
+a job that loads no key, and on ``ARVALID``, ``AWVALID``, ``WVALID``,
+``km_req`` or ``trng_ready`` high while ``qacceptn`` is low.
+
 Protocol checkers
 -----------------
 

@@ -254,6 +254,41 @@ sweep to end. The seeds below are those of the ``make test`` list.
        lie in an allowed area, ``CONS`` must only move forward and end at
        ``PROD``, and ``IRQ_STATUS``, ``IRQ_SUMMARY`` (both views) and
        ``irq`` must match the rings that ran.
+   * - ``secret_stress``
+     - seeds 170, 270
+     - Key and secret traffic beside public jobs on all four rings, at least
+       two of them secure and one non-secure, in epochs as in ``stress``
+       until about 20 million job cycles (an estimate from the ladder
+       lengths) have been posted. A secure ring gets ``KEY_LOAD`` of RSA and
+       EXP keys from the key files (61 to 1,024 bits, and at most two jobs
+       per run on a 2,048-bit key), and now and then one of the bad keys
+       that fail a load check. It also gets ``ZEROIZE`` of one slot, mostly
+       one that a job posted shortly before names, or of all slots,
+       ``RSA_CRT_PRIV`` with every combination of ``BLIND`` and ``VERIFY``,
+       and ``MODEXP_SEC`` on EXP slots with and without ``BLIND``. A
+       message is random below n, or 0, 1, n or 8s bytes of ones. Most slot jobs
+       name a slot that the jobs posted before them leave holding a key of
+       the right kind, and the rest name any slot with the size of any key,
+       which gives empty slots, wrong types and wrong sizes. Non-secure
+       rings post the same key and slot jobs, which must give
+       ``PRIVILEGE``. Every ring also gets the public jobs, memory
+       exponents and decode rejects of ``stress``, without its bus errors.
+       Each epoch draws ``ENTROPY_TIMEOUT`` (0 in half of them, else 16 to
+       2,500), a memory setting as in ``stress`` and a key manager rate of 5
+       to 100 percent. While it runs, the TRNG changes its rate and starves
+       for 100 to 5,000 cycles at a time, and the Q-Channel controller
+       requests now and then, held up to 1,500 cycles when granted. Three
+       epochs in ten abort a ring. After each epoch the jobs are put in the
+       order of their record writes, which must keep each ring's order and
+       must not overlap, and the model predicts each job from the slots as
+       the jobs before it left them. Every record and output must match,
+       ``ENTROPY_TIMEOUT`` is expected exactly where a wait reached the
+       timeout, each job must take the TRNG and key words the interface
+       note gives it, and every full slot must hold its header and stream
+       in the vault and every empty slot must read zero. The area, fetch,
+       ``CONS`` and interrupt checks of ``stress`` apply too, and the run
+       must have passed at least one ``KEY_LOAD`` and one ``RSA_CRT_PRIV``
+       and ``MODEXP_SEC`` slot job with and without ``BLIND``.
    * - ``secret_bus_error``
      - seed 153
      - At 71 and 600 bits, a public ``MODMUL`` that leaves its operands in
@@ -1832,6 +1867,22 @@ Known issues and gaps
   a ``KEY_LOAD`` that passes decode is never posted, because it would wait
   for a key stream. Slot jobs and key loads are in the key and secret
   tests.
+* ``secret_stress`` takes the order of the jobs from the record writes
+  on the port, because *Ruacana-PKE interface* leaves the order between
+  rings to the scheduler's timing. It checks each ring's order and that
+  jobs do not overlap, but not the round-robin choice itself.
+* In ``secret_stress`` an aborted ``KEY_LOAD`` or ``ZEROIZE`` whose
+  descriptor was read, but which took no key word, leaves its slots unsure,
+  as the key tests read the interface note (see section Key slots). Such a
+  slot is predicted empty or unchanged, a later job on it must give the
+  status of one of the two, and its record then settles every slot of that
+  abort. Until then the vault check accepts a swept slot or the old key.
+* ``secret_stress`` changes ``ENTROPY_TIMEOUT`` only between epochs, when
+  no job is open, because a job uses the value it started computing with
+  and the port does not show that cycle. It injects no bus errors and uses
+  no key with a wrong dp, whose ``BLIND`` result the model cannot predict.
+  The product counts of its slot jobs are checked only against the ladder
+  bound.
 * The secret exponentiation and RSA tests have their own gaps, listed in
   section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``

@@ -689,6 +689,7 @@ module rpk_tb;
   `include "rpk_tests.svh"
   `include "rpk_tests_keys.svh"
   `include "rpk_tests_secret.svh"
+  `include "rpk_tests_secret_stress.svh"
 `ifdef RPK_GLS
   // The power tests watch the gated clocks and the sweep state, so they are
   // not built at gate level and are reported as unknown tests there.

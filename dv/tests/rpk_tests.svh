@@ -2973,6 +2973,7 @@ task automatic run_test(input string name);
       bit found;
       run_test_keys(name, found);
       if (!found) run_test_secret(name, found);
+      if (!found) run_test_secret_stress(name, found);
       if (!found) run_test_power(name, found);
       if (!found) run_test_cover(name, found);
       if (!found) tb_error({"unknown test ", name});
