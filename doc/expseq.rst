@@ -70,11 +70,12 @@ Instruction        Action
 
 Mover endpoints are a working-half word address (``EP_SPAD``), a key field
 of the job's slot (``EP_VAULT``), a pair buffer select (``EP_PAIR``), an
-add/inv buffer select (``EP_AI``), and three word sources: the plain-product
-stream (``EP_STREAM``), the TRNG port (``EP_TRNG``) and zero words
-(``EP_ZERO``). An endpoint may start h or s words above its base. A vault
-address is VaultBase + 256 slot + the field offset of the slot layout, and
-the seven field bases are computed once at job start.
+add/inv buffer select (``EP_AI``), and four word sources: the plain-product
+stream (``EP_STREAM``), the TRNG port (``EP_TRNG``), the TRNG port with bit
+63 of every word set (``EP_TRNG_MSB``) and zero words (``EP_ZERO``). An
+endpoint may start h or s words above its base. A vault address is
+VaultBase + 256 slot + the field offset of the slot layout, and the seven
+field bases are computed once at job start.
 
 Reads and writes of one transfer overlap. A port read is issued only while
 the four-word skid FIFO has room for it and for every word still in flight,
@@ -191,7 +192,8 @@ R mod N in RegD, runs the ladder, and converts R0 out of Montgomery form
 into WorkOut.
 
 With ``BLIND`` (prime EXP slots only), the ladder runs over the s + 1 words
-of x' = x + r (N - 1) for one TRNG word r:
+of x' = x + r (N - 1), where r is one TRNG word taken with bit 63 set
+(``EP_TRNG_MSB``). r is therefore never 0, and x' never equals x:
 
 #. N - 1 goes to RegC and r to RegD, and one plain step with a one-word B
    sends r (N - 1) to the stream, s + 1 words, which the mover writes to the
@@ -227,7 +229,8 @@ value is kept in the working half. The steps are:
    product here has one operand below p and the other below R, so it stays
    below 2p. With ``BLIND`` also dp' = dp + r_p (p - 1) from one TRNG word
    (a plain step of h by one word, then ``AI_ADDP`` over h + 1 words with dp
-   zero-extended).
+   zero-extended). r_p and r_q are taken with bit 63 set, like r of
+   MODEXP_SEC, while the words of the base factor r are used as taken.
 #. With ``BLIND``, n goes back into the add/inv unit and ``AI_INV`` of r
    starts. It runs during both ladders and is waited for only after them.
 #. The q ladder over 64h bits of dq (or 64(h + 1) of dq'), and m_q = R0*1.
@@ -250,10 +253,13 @@ the counts depend only on the bit length of e.
 Random words
 ~~~~~~~~~~~~
 
-A TRNG word is a mover source. ``trng_ready`` is high only while the mover
-waits for a word and has room for it. The sequencer counts the cycles in
-which ``trng_ready`` is high and ``trng_valid`` low, restarting at every
-word taken. When ``trng_timeout`` is not 0 and the count reaches it, the job
+A TRNG word is a mover source. Exponent blinding factors are moved from
+``EP_TRNG_MSB``, which sets bit 63 of the word on its way into the FIFO, and
+the base factor of RSA_CRT_PRIV from ``EP_TRNG``. Both kinds share the port
+and the wait below. ``trng_ready`` is high only while the mover waits for a
+word and has room for it. The sequencer counts the cycles in which
+``trng_ready`` is high and ``trng_valid`` low, restarting at every word
+taken. When ``trng_timeout`` is not 0 and the count reaches it, the job
 leaves like an abort in the next cycle, with ``ST_ENTROPY_TIMEOUT``. The hit
 is a flop (``timeout_hit_q``), which keeps ``trng_valid`` off the engine's
 decision paths, and it masks both ``trng_ready`` and the ``trng_valid`` seen
@@ -370,6 +376,10 @@ the testbench also checks that:
 - ``trng_ready`` is low from the cycle after ``trng_timeout`` cycles in a
   row of ``trng_ready`` without ``trng_valid`` until ``done``, and no job
   that took every TRNG word of its case ends with ``ST_ENTROPY_TIMEOUT``,
+- after a slot job with ``BLIND`` that ends with ``ST_OK``, the blinded
+  exponents left in the working half (x', dp' and dq') equal the values
+  computed by the testbench from the key and the case's TRNG words, each
+  factor taken with bit 63 set,
 - cases of one group (one key size, flags and bit length of e) take the same
   cycle count and product counts. This check runs only with nothing
   withheld by the models, where the run length is repeatable.
@@ -385,7 +395,8 @@ clear, ``trng_ready`` only inside a job, held until a word, an abort or the
 timeout and low in the timeout cycle, and the pair clear and ``AI_CLEAR``
 after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
-when empty, no push when full) and the fixed read latency of the source.
+when empty, no push when full), the fixed read latency of the source and
+bit 63 of every word pushed from ``EP_TRNG_MSB``.
 
 ``rpk_expseq_checker`` also holds the add/inv command rule that the
 sequencer's done flag depends on. The flag is cleared when a command is loaded and set
@@ -414,20 +425,21 @@ Case file                 Cases  Contents
                                  two and mixed), operands and exponents
 ``expseq_abort``          18     six aborts and three resets in mid-job, each
                                  followed by a clean job
-``expseq_modexp_sec``     125    s = 1, 2, 3: memory exponent, EXP slot with
+``expseq_modexp_sec``     127    s = 1, 2, 3: memory exponent, EXP slot with
                                  and without ``BLIND``, exponent 0 and 1, base
                                  0, 1 and N-1, all-ones exponent, r = 2^64 - 1,
+                                 a zero TRNG word for r (exponent random and 0),
                                  range and memory modulus checks, TRNG
                                  starvation that ends, a wait one cycle short of
                                  the timeout, at the timeout, a stopped source,
                                  the same two boundary cases at a timeout of 1
-``expseq_rsa``            218    s = 2, 3, 4 with e = 65537 and 3, every
+``expseq_rsa``            219    s = 2, 3, 4 with e = 65537 and 3, every
                                  combination of ``BLIND`` and ``VERIFY``, m = 0,
                                  1, n-1 and a multiple of p, range, swapped p
                                  and q, a wrong dp (``ST_VERIFY_FAULT``), r a
                                  multiple of p (``ST_NOT_INVERTIBLE``), TRNG
-                                 starvation and a source stopped at each of the
-                                 three fills
+                                 starvation, a source stopped at each of the
+                                 three fills, and zero words for r_p and r_q
 ``expseq_rsa_large``      8      1,024-bit keys of the cryptography package,
                                  e = 65537 and 3, and one RSA-2048 job with
                                  ``BLIND`` and ``VERIFY``
@@ -464,7 +476,7 @@ Target                     Units                         Result
 =========================  ============================  ===================
 ``test``                   behavioural models            every case of the
                                                          ten files passes at
-                                                         each rate (575
+                                                         each rate (578
                                                          cases), and every
                                                          job of the seven
                                                          abort sweeps passes
@@ -473,10 +485,10 @@ Target                     Units                         Result
                                                          475 jobs)
 ``real``                   ``rtl/mont``, ``rtl/addinv``  every case of the
                                                          ten files passes
-                                                         (575 cases), the
+                                                         (578 cases), the
                                                          four secret files
                                                          pass again at 0
-                                                         percent (378
+                                                         percent (384
                                                          cases), and every
                                                          job of the seven
                                                          sweeps passes
@@ -493,13 +505,13 @@ pair and add/inv unit, taken from the 0 percent run of the secret files in
 ==============================  =====  =========  =======  =======
 Job                             s      Cycles     mont0    mont1
 ==============================  =====  =========  =======  =======
-MODEXP_SEC, memory, 100 bits    2      5,218      111      100
-MODEXP_SEC, EXP slot            2      6,198      139      128
-MODEXP_SEC, EXP slot, BLIND     2      8,533      204      192
-RSA_CRT_PRIV                    2      7,609      159      128
-RSA_CRT_PRIV, BLIND, VERIFY     2      12,376     331      290
-RSA_CRT_PRIV                    16     123,744    1,064    1,024
-RSA_CRT_PRIV, BLIND, VERIFY     16     150,297    1,236    1,186
+MODEXP_SEC, memory, 100 bits    2      5,216      111      100
+MODEXP_SEC, EXP slot            2      6,193      139      128
+MODEXP_SEC, EXP slot, BLIND     2      8,528      204      192
+RSA_CRT_PRIV                    2      7,600      159      128
+RSA_CRT_PRIV, BLIND, VERIFY     2      12,358     331      290
+RSA_CRT_PRIV                    16     123,640    1,064    1,024
+RSA_CRT_PRIV, BLIND, VERIFY     16     150,149    1,236    1,186
 RSA_CRT_PRIV, BLIND, VERIFY     32     685,237    2,263    2,210
 ==============================  =====  =========  =======  =======
 

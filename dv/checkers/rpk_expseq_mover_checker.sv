@@ -1,6 +1,7 @@
 // Skid FIFO and read-return assertions of the sequencer's mover.
 module rpk_expseq_mover_checker
   import rpk_pkg::*;
+  import rpk_expseq_pkg::*;
 #(
     parameter  int unsigned Depth = 4,
     localparam int unsigned FillW = $clog2(Depth) + 1
@@ -15,7 +16,9 @@ module rpk_expseq_mover_checker
     input logic [ LenW-1:0] write_index,
     input logic [FillW-1:0] fill,
     input logic [FillW-1:0] in_flight,
+    input ep_kind_e         src_kind,
     input logic             push,
+    input logic [WordW-1:0] push_data,
     input logic             pop,
     input logic             pipe_last,
     input logic             src_rvalid
@@ -40,6 +43,10 @@ module rpk_expseq_mover_checker
   a_no_write_idle :
   assert property (pop |-> active);
 
+  // An exponent blinding factor is never 0.
+  a_blind_word_msb :
+  assert property (push && src_kind == EP_TRNG_MSB |-> push_data[WordW-1]);
+
   // Every granted read returns after the fixed read latency.
   a_read_returns :
   assert property (pipe_last && !flush |-> src_rvalid);
@@ -58,7 +65,9 @@ bind rpk_expseq_mover rpk_expseq_mover_checker #(
     .write_index(write_index_q),
     .fill       (fill_q),
     .in_flight  (in_flight),
+    .src_kind   (src_kind_q),
     .push       (push),
+    .push_data  (push_data),
     .pop        (pop),
     .pipe_last  (pipe_q[PortReadLat-1]),
     .src_rvalid (src_rvalid)

@@ -498,6 +498,10 @@ def modexp_sec_cases(w, rng):
     add_sec_slot(w, "sec_after_timeout_1", 128, prime, base, x, True,
                  trng=[0x9E37_79B9_7F4A_7C15])
 
+    # a zero TRNG word still blinds, because the factor is taken with bit 63 set
+    add_sec_slot(w, "sec_blind_r_zero", 128, prime, base, x, True, trng=[0])
+    add_sec_slot(w, "sec_blind_r_zero_e0", 128, prime, base, 0, True, trng=[0])
+
 
 def rsa_cases(w, rng):
     flag_sets = ((0, "plain"), (FLAG_BLIND, "blind"), (FLAG_VERIFY, "verify"),
@@ -551,6 +555,10 @@ def rsa_cases(w, rng):
     add_rsa(w, "rsa_trng_stop_rq", 128, key, m, FLAG_BLIND, trng_stop=2, timeout=1000,
             status=ST_ENTROPY_TIMEOUT)
     add_rsa(w, "rsa_after_timeout", 128, key, m, FLAG_BLIND | FLAG_VERIFY)
+
+    # zero words for r_p and r_q still blind both halves
+    add_rsa(w, "rsa_blind_rp_rq_zero", 128, key, m, FLAG_BLIND | FLAG_VERIFY,
+            trng=nonzero_words(rng, 1) + [0, 0])
 
 
 # Keys of the cryptography package, which draws them from the system's own

@@ -176,7 +176,7 @@ module rpk_expseq_rom
 
     // blinded exponent x + r(N - 1), s + 1 words
     98:  move_less_one(ep_key(KF_N),  ep_region(RegC),       SZ_S),
-    99:  move      (ep_of(EP_TRNG),   ep_region(RegD),       SZ_ONE),
+    99:  move      (ep_of(EP_TRNG_MSB), ep_region(RegD),     SZ_ONE),
     100: plain     (RegC,  RegD,  DstStream, SZ_S, 1'b1),
     101: move      (ep_of(EP_STREAM), ep_spad(WorkExp),      SZ_S1),
     102: move      (ep_key(KF_E),     ep_ai(3'd0),           SZ_S),
@@ -275,7 +275,7 @@ module rpk_expseq_rom
 
     // dp + r_p (p - 1), h + 1 words
     186: move_less_one(ep_key(KF_P),  ep_region(RegS),       SZ_H),
-    187: move      (ep_of(EP_TRNG),   ep_region(RegC),       SZ_ONE),
+    187: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
     188: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     189: pair_wait (),
     190: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_H1),
@@ -311,7 +311,7 @@ module rpk_expseq_rom
     218: move      (ep_ai(3'd2),      ep_spad(WorkXQ),       SZ_H),
     219: branch    (C_NO_BLIND,       RsaLadderQ),
     220: move_less_one(ep_key(KF_Q),  ep_region(RegS),       SZ_H),
-    221: move      (ep_of(EP_TRNG),   ep_region(RegC),       SZ_ONE),
+    221: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
     222: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     223: pair_wait (),
     224: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_H1),

@@ -7,6 +7,7 @@ module rpk_expseq_tb;
   localparam int unsigned ClearLimit = 400;  // cycles from reset to idle
   localparam logic [WordW-1:0] OutPattern = 64'ha5a5_0000_5a5a_0000;
   typedef logic [MaxBits-1:0] big_t;
+  typedef logic [MaxBits+WordW-1:0] wide_t;  // a blinded exponent
 
   // One line of a case file
   typedef struct {
@@ -280,6 +281,39 @@ module rpk_expseq_tb;
     return 1'b0;
   endfunction
 
+  // BLINDED EXPONENTS
+  // Every exponent blinding factor is the TRNG word with bit 63 set, so the
+  // blinded exponent never equals the key's exponent, even for a zero word.
+  function automatic string blinded_error(string name, logic [HalfAw-1:0] base, int size,
+                                          big_t exponent, big_t modulus,
+                                          logic [WordW-1:0] word);
+    wide_t mask, factor, expected, found;
+    logic [WordW-1:0] random;
+    random = word;
+    random[WordW-1] = 1'b1;
+    mask = (wide_t'(1) << (WordW * size)) - 1'b1;
+    factor = wide_t'(random);
+    expected = (wide_t'(exponent) & mask) + factor * ((wide_t'(modulus) & mask) - 1'b1);
+    found = '0;
+    for (int i = size; i >= 0; i--)
+    found = (found << WordW) | wide_t'(u_spad.mem[SpadAw'(base)+SpadAw'(i)]);
+    if (found == expected) return "";
+    return $sformatf("%s %0h in the working half, expected %0h", name, found, expected);
+  endfunction
+
+  function automatic string blinding_error(case_t c);
+    int s, h;
+    string reason;
+    s = int'(words_of(c.bits));
+    h = (s + 1) / 2;
+    if (c.op == OP_MODEXP_SEC) begin
+      return blinded_error("x'", u_dut.u_rom.WorkExp, s, c.b, c.n, c.trng[0+:WordW]);
+    end
+    reason = blinded_error("dp'", u_dut.u_rom.WorkDP, h, c.dp, c.p, c.trng[(s-1)*WordW+:WordW]);
+    if (reason != "") return reason;
+    return blinded_error("dq'", u_dut.u_rom.WorkDQ, h, c.dq, c.q, c.trng[s*WordW+:WordW]);
+  endfunction
+
   // Derived values of special inputs can repeat key words (m = n - 1 gives
   // m_q = q - 1), so the working-half scan runs on random messages only.
   function automatic logic is_random(string name);
@@ -439,6 +473,9 @@ module rpk_expseq_tb;
       reason = "key vault written";
     end else if (slot_job(c) && is_random(c.name) && key_word_in_work(c)) begin
       reason = "key word found in the working half";
+    end else if (status == ST_OK && slot_job(c) && c.flags[FlagBlind] &&
+                 blinding_error(c) != "") begin
+      reason = blinding_error(c);
     end else if (abort_at == 0 && c.group != "-" && stall_rate == 0) begin
       if (!group_cycles.exists(c.group)) begin
         group_cycles[c.group]   = cycles;
