@@ -42,6 +42,11 @@ module rpk_expseq_rom
   localparam logic [PcW-1:0] RsaStore = 9'd304;
   localparam logic [PcW-1:0] FailVerify = 9'd306;
 
+  // ADD/INV VALUE BUFFERS
+  localparam logic [2:0] AiSelA = 3'd0;
+  localparam logic [2:0] AiSelB = 3'd1;
+  localparam logic [2:0] AiSelC = 3'd2;
+
   // WORKING-HALF SCRATCH
   // Values derived from key words live here, never the key words. The host
   // sweeps the working half after every secret job.
@@ -64,34 +69,34 @@ module rpk_expseq_rom
   // PROGRAM
   // verilog_format: off
   localparam instr_t Program[NumInstr] = '{
-    // exits
+    // EXITS
     0:   done(ST_UNSUPPORTED),
     1:   done(ST_EVEN_MODULUS),
     2:   done(ST_MODULUS_LENGTH),
     3:   done(ST_OPERAND_RANGE),
     4:   done(ST_NOT_INVERTIBLE),
 
-    // MODMUL: a * b mod N
+    // MODMUL
     5:   move_check(ep_spad(WorkN),   ep_pair(PairSelN)),
     6:   move      (ep_spad(WorkN),   ep_ai(AiSelN),         SZ_S),
     7:   branch    (C_EVEN,           FailEven),
     8:   branch    (C_LENGTH,         FailLength),
-    9:   move      (ep_spad(WorkA),   ep_ai(3'd0),           SZ_S),
-    10:  move      (ep_spad(WorkB),   ep_ai(3'd1),           SZ_S),
-    11:  ai        (AI_CMP,           3'd0, AiSelN, 3'd0),
+    9:   move      (ep_spad(WorkA),   ep_ai(AiSelA),         SZ_S),
+    10:  move      (ep_spad(WorkB),   ep_ai(AiSelB),         SZ_S),
+    11:  ai        (AI_CMP,           AiSelA, AiSelN, AiSelA),
     12:  ai_wait   (),
     13:  branch    (C_FLAG,           FailRange),
-    14:  ai        (AI_CMP,           3'd1, AiSelN, 3'd0),
+    14:  ai        (AI_CMP,           AiSelB, AiSelN, AiSelA),
     15:  ai_wait   (),
     16:  branch    (C_FLAG,           FailRange),
-    17:  ai        (AI_N0,            3'd0, 3'd0, 3'd0),
+    17:  ai        (AI_N0,            AiSelA, AiSelA, AiSelA),
     18:  ai_wait   (),
     19:  move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
-    20:  ai        (AI_R2,            3'd0, 3'd0, 3'd2),
+    20:  ai        (AI_R2,            AiSelA, AiSelA, AiSelC),
     21:  move      (ep_spad(WorkA),   ep_region(RegS),       SZ_S),
     22:  move      (ep_spad(WorkB),   ep_region(RegC),       SZ_S),
     23:  ai_wait   (),
-    24:  move      (ep_ai(3'd2),      ep_region(RegR2),      SZ_S),
+    24:  move      (ep_ai(AiSelC),    ep_region(RegR2),      SZ_S),
     25:  square_r2 (SZ_S),
     26:  mont0     (RegS,  RegR2, BSRC_Q, RegS),
     27:  mont0     (RegS,  RegC,  BSRC_Q, RegD),
@@ -99,36 +104,36 @@ module rpk_expseq_rom
     29:  move      (ep_region(RegD),  ep_spad(WorkOut),      SZ_S),
     30:  done      (ST_OK),
 
-    // MODINV: a^-1 mod N
+    // MODINV
     31:  move_check(ep_spad(WorkN),   ep_ai(AiSelN)),
     32:  branch    (C_EVEN,           FailEven),
     33:  branch    (C_LENGTH,         FailLength),
-    34:  move      (ep_spad(WorkA),   ep_ai(3'd0),           SZ_S),
-    35:  ai        (AI_CMP,           3'd0, AiSelN, 3'd0),
+    34:  move      (ep_spad(WorkA),   ep_ai(AiSelA),         SZ_S),
+    35:  ai        (AI_CMP,           AiSelA, AiSelN, AiSelA),
     36:  ai_wait   (),
     37:  branch    (C_FLAG,           FailRange),
-    38:  ai        (AI_INV,           3'd0, 3'd0, 3'd1),
+    38:  ai        (AI_INV,           AiSelA, AiSelA, AiSelB),
     39:  ai_wait   (),
     40:  branch    (C_FLAG,           FailInverse),
-    41:  move      (ep_ai(3'd1),      ep_spad(WorkOut),      SZ_S),
+    41:  move      (ep_ai(AiSelB),    ep_spad(WorkOut),      SZ_S),
     42:  done      (ST_OK),
 
-    // MODEXP_PUB: base^e mod N, signed digits right to left
+    // MODEXP_PUB WITH SIGNED DIGITS RIGHT TO LEFT
     43:  move_check(ep_spad(WorkN),   ep_pair(PairSelN)),
     44:  move      (ep_spad(WorkN),   ep_ai(AiSelN),         SZ_S),
     45:  branch    (C_EVEN,           FailEven),
     46:  branch    (C_LENGTH,         FailLength),
-    47:  move      (ep_spad(WorkA),   ep_ai(3'd0),           SZ_S),
-    48:  ai        (AI_CMP,           3'd0, AiSelN, 3'd0),
+    47:  move      (ep_spad(WorkA),   ep_ai(AiSelA),         SZ_S),
+    48:  ai        (AI_CMP,           AiSelA, AiSelN, AiSelA),
     49:  ai_wait   (),
     50:  branch    (C_FLAG,           FailRange),
-    51:  ai        (AI_N0,            3'd0, 3'd0, 3'd0),
+    51:  ai        (AI_N0,            AiSelA, AiSelA, AiSelA),
     52:  ai_wait   (),
     53:  move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
-    54:  ai        (AI_R2,            3'd0, 3'd0, 3'd1),
+    54:  ai        (AI_R2,            AiSelA, AiSelA, AiSelB),
     55:  move      (ep_spad(WorkA),   ep_region(RegS),       SZ_S),
     56:  ai_wait   (),
-    57:  move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_S),
+    57:  move      (ep_ai(AiSelB),    ep_region(RegR2),      SZ_S),
     58:  square_r2 (SZ_S),
     59:  mont0     (RegS,  RegR2, BSRC_Q,   RegS),
     60:  mont0     (RegR2, RegR2, BSRC_ONE, RegC),
@@ -137,11 +142,11 @@ module rpk_expseq_rom
     63:  branch    (C_NO_NEG,         PubPositive),
     64:  mont0     (RegD,  RegD,  BSRC_ONE, RegD),
     65:  pair_wait (),
-    66:  move      (ep_region(RegD),  ep_ai(3'd0),           SZ_S),
-    67:  ai        (AI_INV,           3'd0, 3'd0, 3'd1),
+    66:  move      (ep_region(RegD),  ep_ai(AiSelA),         SZ_S),
+    67:  ai        (AI_INV,           AiSelA, AiSelA, AiSelB),
     68:  ai_wait   (),
     69:  branch    (C_FLAG,           PubRerun),
-    70:  move      (ep_ai(3'd1),      ep_region(RegD),       SZ_S),
+    70:  move      (ep_ai(AiSelB),    ep_region(RegD),       SZ_S),
     71:  mont0     (RegC,  RegD,  BSRC_Q,   RegS),
     72:  branch    (C_ALWAYS,         PubStore),
     73:  mont0     (RegC,  RegC,  BSRC_ONE, RegS),
@@ -149,14 +154,14 @@ module rpk_expseq_rom
     75:  move      (ep_region(RegS),  ep_spad(WorkOut),      SZ_S),
     76:  done      (ST_OK),
 
-    // rerun with binary digits when D has no inverse
+    // BINARY RERUN WHEN D HAS NO INVERSE
     77:  move      (ep_spad(WorkA),   ep_region(RegS),       SZ_S),
     78:  mont0     (RegS,  RegR2, BSRC_Q,   RegS),
     79:  mont0     (RegR2, RegR2, BSRC_ONE, RegC),
     80:  msd       (1'b1),
     81:  branch    (C_ALWAYS,         PubPositive),
 
-    // MODEXP_SEC: base^e mod N on the ladder
+    // MODEXP_SEC ON THE LADDER
     82:  branch    (C_SLOT,           SecSlot),
     83:  move_check(ep_spad(WorkN),   ep_pair(PairSelN)),
     84:  move      (ep_spad(WorkN),   ep_ai(AiSelN),         SZ_S),
@@ -165,33 +170,35 @@ module rpk_expseq_rom
     87:  branch    (C_ALWAYS,         SecRange),
     88:  move      (ep_key(KF_N),     ep_pair(PairSelN),     SZ_S),
     89:  move      (ep_key(KF_N),     ep_ai(AiSelN),         SZ_S),
-    90:  move      (ep_spad(WorkA),   ep_ai(3'd0),           SZ_S),
-    91:  ai        (AI_CMP,           3'd0, AiSelN, 3'd0),
+    90:  move      (ep_spad(WorkA),   ep_ai(AiSelA),         SZ_S),
+    91:  ai        (AI_CMP,           AiSelA, AiSelN, AiSelA),
     92:  ai_wait   (),
     93:  branch    (C_FLAG,           FailRange),
-    94:  ai        (AI_N0,            3'd0, 3'd0, 3'd0),
+    94:  ai        (AI_N0,            AiSelA, AiSelA, AiSelA),
     95:  ai_wait   (),
     96:  move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
     97:  branch    (C_NO_BLIND,       SecSetup),
 
-    // blinded exponent x + r(N - 1), s + 1 words
+    // BLINDED EXPONENT
+    // x + r(N - 1) in s + 1 words. Bit 63 of r is set as it is taken, so a zero
+    // TRNG word cannot leave x unblinded.
     98:  move_less_one(ep_key(KF_N),  ep_region(RegC),       SZ_S),
     99:  move      (ep_of(EP_TRNG_MSB), ep_region(RegD),     SZ_ONE),
     100: plain     (RegC,  RegD,  DstStream, SZ_S, 1'b1),
     101: move      (ep_of(EP_STREAM), ep_spad(WorkExp),      SZ_S1),
-    102: move      (ep_key(KF_E),     ep_ai(3'd0),           SZ_S),
-    103: move      (ep_spad(WorkExp), ep_ai(3'd1),           SZ_S),
-    104: ai        (AI_CMP,           AiSelZero, 3'd0, 3'd0),
+    102: move      (ep_key(KF_E),     ep_ai(AiSelA),         SZ_S),
+    103: move      (ep_spad(WorkExp), ep_ai(AiSelB),         SZ_S),
+    104: ai        (AI_CMP,           AiSelZero, AiSelA, AiSelA),
     105: ai_wait_zero(),
-    106: ai        (AI_ADDP,          3'd0, 3'd1, 3'd2),
+    106: ai        (AI_ADDP,          AiSelA, AiSelB, AiSelC),
     107: ai_wait   (),
-    108: move      (ep_ai(3'd2),      ep_spad(WorkExp),      SZ_S),
+    108: move      (ep_ai(AiSelC),    ep_spad(WorkExp),      SZ_S),
     109: move_carry(ep_spad_top(WorkExp), ep_spad_top(WorkExp)),
 
-    110: ai        (AI_R2,            3'd0, 3'd0, 3'd1),
+    110: ai        (AI_R2,            AiSelA, AiSelA, AiSelB),
     111: move      (ep_spad(WorkA),   ep_region(RegS),       SZ_S),
     112: ai_wait   (),
-    113: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_S),
+    113: move      (ep_ai(AiSelB),    ep_region(RegR2),      SZ_S),
     114: square_r2 (SZ_S),
     115: mont0     (RegS,  RegR2, BSRC_Q,   RegS),
     116: mont0     (RegR2, RegR2, BSRC_ONE, RegC),
@@ -208,27 +215,29 @@ module rpk_expseq_rom
     127: move      (ep_region(RegS),  ep_spad(WorkOut),      SZ_S),
     128: done      (ST_OK),
 
-    // RSA_CRT_PRIV: context of n, range check, R^2 mod n
+    // RSA_CRT_PRIV CONTEXT, RANGE CHECK AND R^2 MOD N
     129: move      (ep_key(KF_N),     ep_pair(PairSelN),     SZ_S),
     130: move      (ep_key(KF_N),     ep_ai(AiSelN),         SZ_S),
-    131: move      (ep_spad(WorkA),   ep_ai(3'd0),           SZ_S),
-    132: ai        (AI_CMP,           3'd0, AiSelN, 3'd0),
+    131: move      (ep_spad(WorkA),   ep_ai(AiSelA),         SZ_S),
+    132: ai        (AI_CMP,           AiSelA, AiSelN, AiSelA),
     133: ai_wait   (),
     134: branch    (C_FLAG,           FailRange),
-    135: ai        (AI_N0,            3'd0, 3'd0, 3'd0),
+    135: ai        (AI_N0,            AiSelA, AiSelA, AiSelA),
     136: ai_wait   (),
     137: move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
     138: move      (ep_ai(AiSelN0),   ep_spad(WorkN0),       SZ_ONE),
-    139: ai        (AI_R2,            3'd0, 3'd0, 3'd1),
+    139: ai        (AI_R2,            AiSelA, AiSelA, AiSelB),
     140: move      (ep_of(EP_ZERO),   ep_spad(WorkBase),     SZ_S1),
     141: ai_wait   (),
-    142: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_S),
+    142: move      (ep_ai(AiSelB),    ep_region(RegR2),      SZ_S),
     143: square_r2 (SZ_S),
     144: pair_wait (),
     145: move      (ep_region(RegR2), ep_spad(WorkR2N),      SZ_S),
     146: branch    (C_NO_BLIND,       RsaPlainBase),
 
-    // blinded base m r^e, r below 2^(64(s-1))
+    // BLINDED BASE
+    // m r^e with r below 2^(64(s-1)). The words of r are used as taken, and
+    // r = 0 ends the job on the failed inverse.
     147: move      (ep_of(EP_ZERO),   ep_spad(WorkR),        SZ_S),
     148: move      (ep_of(EP_TRNG),   ep_spad(WorkR),        SZ_SM1),
     149: move      (ep_spad(WorkR),   ep_region(RegS),       SZ_S),
@@ -244,89 +253,93 @@ module rpk_expseq_rom
     159: branch    (C_ALWAYS,         RsaHalfP),
     160: move      (ep_spad(WorkA),   ep_spad(WorkBase),     SZ_S),
 
-    // p half: n0', R^2 mod p, base mod p, R mod p
+    // P HALF
     // The halves of the base and m_q may exceed the prime, so they enter
     // as B, which only has to be below R. A must be below the modulus.
     161: move      (ep_key(KF_P),     ep_pair(PairSelN),     SZ_H),
     162: move      (ep_key(KF_P),     ep_ai(AiSelN),         SZ_H),
-    163: ai_sized  (AI_N0,            3'd0, 3'd0, 3'd0, SZ_H),
+    163: ai_sized  (AI_N0,            AiSelA, AiSelA, AiSelA, SZ_H),
     164: ai_wait   (),
     165: move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
     166: move      (ep_ai(AiSelN0),   ep_spad(WorkN0 + 1),   SZ_ONE),
-    167: ai_sized  (AI_R2,            3'd0, 3'd0, 3'd1, SZ_H),
+    167: ai_sized  (AI_R2,            AiSelA, AiSelA, AiSelB, SZ_H),
     168: move      (ep_spad(WorkBase), ep_region(RegS),      SZ_H),
     169: move      (ep_spad_high(WorkBase), ep_region(RegC), SZ_H),
     170: ai_wait   (),
-    171: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_H),
+    171: move      (ep_ai(AiSelB),    ep_region(RegR2),      SZ_H),
     172: square_r2 (SZ_H),
     173: mont0_h   (RegR2, RegS,  BSRC_Q,   RegS),
     174: mont0_h   (RegR2, RegC,  BSRC_Q,   RegC),
     175: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
     176: mont0_h   (RegR2, RegR2, BSRC_ONE, RegD),
     177: pair_wait (),
-    178: move      (ep_region(RegS),  ep_ai(3'd0),           SZ_H),
-    179: move      (ep_region(RegC),  ep_ai(3'd1),           SZ_H),
-    180: ai_sized  (AI_ADD,           3'd0, 3'd1, 3'd2, SZ_H),
+    178: move      (ep_region(RegS),  ep_ai(AiSelA),         SZ_H),
+    179: move      (ep_region(RegC),  ep_ai(AiSelB),         SZ_H),
+    180: ai_sized  (AI_ADD,           AiSelA, AiSelB, AiSelC, SZ_H),
     181: move      (ep_region(RegR2), ep_spad(WorkR2P),      SZ_H),
     182: move      (ep_region(RegD),  ep_spad(WorkRP),       SZ_H),
     183: ai_wait   (),
-    184: move      (ep_ai(3'd2),      ep_spad(WorkXP),       SZ_H),
+    184: move      (ep_ai(AiSelC),    ep_spad(WorkXP),       SZ_H),
     185: branch    (C_NO_BLIND,       RsaHalfQ),
 
-    // dp + r_p (p - 1), h + 1 words
+    // BLINDED DP
+    // dp + r_p(p - 1) in h + 1 words, with bit 63 of r_p set
     186: move_less_one(ep_key(KF_P),  ep_region(RegS),       SZ_H),
     187: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
     188: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     189: pair_wait (),
-    190: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_H1),
-    191: move      (ep_of(EP_ZERO),   ep_ai(3'd0),           SZ_H1),
-    192: move      (ep_key(KF_DP),    ep_ai(3'd0),           SZ_H),
-    193: ai_sized  (AI_ADDP,          3'd0, 3'd1, 3'd2, SZ_H1),
+    190: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_H1),
+    191: move      (ep_of(EP_ZERO),   ep_ai(AiSelA),         SZ_H1),
+    192: move      (ep_key(KF_DP),    ep_ai(AiSelA),         SZ_H),
+    193: ai_sized  (AI_ADDP,          AiSelA, AiSelB, AiSelC, SZ_H1),
     194: ai_wait   (),
-    195: move      (ep_ai(3'd2),      ep_spad(WorkDP),       SZ_H1),
+    195: move      (ep_ai(AiSelC),    ep_spad(WorkDP),       SZ_H1),
 
-    // q half
+    // Q HALF
     196: move      (ep_key(KF_Q),     ep_pair(PairSelN),     SZ_H),
     197: move      (ep_key(KF_Q),     ep_ai(AiSelN),         SZ_H),
-    198: ai_sized  (AI_N0,            3'd0, 3'd0, 3'd0, SZ_H),
+    198: ai_sized  (AI_N0,            AiSelA, AiSelA, AiSelA, SZ_H),
     199: ai_wait   (),
     200: move      (ep_ai(AiSelN0),   ep_pair(PairSelN0),    SZ_ONE),
     201: move      (ep_ai(AiSelN0),   ep_spad(WorkN0 + 2),   SZ_ONE),
-    202: ai_sized  (AI_R2,            3'd0, 3'd0, 3'd1, SZ_H),
+    202: ai_sized  (AI_R2,            AiSelA, AiSelA, AiSelB, SZ_H),
     203: move      (ep_spad(WorkBase), ep_region(RegS),      SZ_H),
     204: move      (ep_spad_high(WorkBase), ep_region(RegC), SZ_H),
     205: ai_wait   (),
-    206: move      (ep_ai(3'd1),      ep_region(RegR2),      SZ_H),
+    206: move      (ep_ai(AiSelB),    ep_region(RegR2),      SZ_H),
     207: square_r2 (SZ_H),
     208: mont0_h   (RegR2, RegS,  BSRC_Q,   RegS),
     209: mont0_h   (RegR2, RegC,  BSRC_Q,   RegC),
     210: mont0_h   (RegC,  RegR2, BSRC_Q,   RegC),
     211: mont0_h   (RegR2, RegR2, BSRC_ONE, RegD),
     212: pair_wait (),
-    213: move      (ep_region(RegS),  ep_ai(3'd0),           SZ_H),
-    214: move      (ep_region(RegC),  ep_ai(3'd1),           SZ_H),
-    215: ai_sized  (AI_ADD,           3'd0, 3'd1, 3'd2, SZ_H),
+    213: move      (ep_region(RegS),  ep_ai(AiSelA),         SZ_H),
+    214: move      (ep_region(RegC),  ep_ai(AiSelB),         SZ_H),
+    215: ai_sized  (AI_ADD,           AiSelA, AiSelB, AiSelC, SZ_H),
     216: move      (ep_region(RegD),  ep_spad(WorkRQ),       SZ_H),
     217: ai_wait   (),
-    218: move      (ep_ai(3'd2),      ep_spad(WorkXQ),       SZ_H),
+    218: move      (ep_ai(AiSelC),    ep_spad(WorkXQ),       SZ_H),
     219: branch    (C_NO_BLIND,       RsaLadderQ),
+
+    // BLINDED DQ
     220: move_less_one(ep_key(KF_Q),  ep_region(RegS),       SZ_H),
     221: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
     222: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     223: pair_wait (),
-    224: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_H1),
-    225: move      (ep_of(EP_ZERO),   ep_ai(3'd0),           SZ_H1),
-    226: move      (ep_key(KF_DQ),    ep_ai(3'd0),           SZ_H),
-    227: ai_sized  (AI_ADDP,          3'd0, 3'd1, 3'd2, SZ_H1),
+    224: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_H1),
+    225: move      (ep_of(EP_ZERO),   ep_ai(AiSelA),         SZ_H1),
+    226: move      (ep_key(KF_DQ),    ep_ai(AiSelA),         SZ_H),
+    227: ai_sized  (AI_ADDP,          AiSelA, AiSelB, AiSelC, SZ_H1),
     228: ai_wait   (),
-    229: move      (ep_ai(3'd2),      ep_spad(WorkDQ),       SZ_H1),
+    229: move      (ep_ai(AiSelC),    ep_spad(WorkDQ),       SZ_H1),
 
-    // r^-1 mod n runs on the add/inv unit during both ladders
+    // BLINDING INVERSE
+    // r^-1 mod n runs on the add/inv unit during both ladders.
     230: move      (ep_key(KF_N),     ep_ai(AiSelN),         SZ_S),
-    231: move      (ep_spad(WorkR),   ep_ai(3'd0),           SZ_S),
-    232: ai        (AI_INV,           3'd0, 3'd0, 3'd1),
+    231: move      (ep_spad(WorkR),   ep_ai(AiSelA),         SZ_S),
+    232: ai        (AI_INV,           AiSelA, AiSelA, AiSelB),
 
-    // q ladder, m_q leaves Montgomery form
+    // Q LADDER, M_Q OUT OF MONTGOMERY FORM
     233: move      (ep_key(KF_Q),     ep_pair(PairSelN),     SZ_H),
     234: move      (ep_spad(WorkN0 + 2), ep_pair(PairSelN0), SZ_ONE),
     235: move      (ep_spad(WorkRQ),  ep_region(RegC),       SZ_H),
@@ -339,7 +352,7 @@ module rpk_expseq_rom
     242: pair_wait (),
     243: move      (ep_region(RegD),  ep_spad(WorkMQ),       SZ_H),
 
-    // p ladder, m_p stays in Montgomery form
+    // P LADDER, M_P KEPT IN MONTGOMERY FORM
     244: move      (ep_key(KF_P),     ep_pair(PairSelN),     SZ_H),
     245: move      (ep_spad(WorkN0 + 1), ep_pair(PairSelN0), SZ_ONE),
     246: move      (ep_spad(WorkRP),  ep_region(RegC),       SZ_H),
@@ -349,7 +362,8 @@ module rpk_expseq_rom
     250: branch    (C_ALWAYS,         RsaGarner),
     251: ladder    (ep_key(KF_DP),    EL_H,  SZ_H, RegC, RegS),
 
-    // Garner: m_q + q ((m_p - m_q) qinv mod p)
+    // GARNER RECOMBINATION
+    // m_q + q ((m_p - m_q) qinv mod p)
     252: pair_wait (),
     253: move      (ep_spad(WorkR2P), ep_region(RegR2),      SZ_H),
     254: move      (ep_spad(WorkMQ),  ep_region(RegD),       SZ_H),
@@ -357,14 +371,14 @@ module rpk_expseq_rom
     256: branch    (C_NO_BLIND,       RsaSub),
     257: ai_wait   (),
     258: branch    (C_FLAG,           FailInverse),
-    259: move      (ep_ai(3'd1),      ep_spad(WorkRInv),     SZ_S),
+    259: move      (ep_ai(AiSelB),    ep_spad(WorkRInv),     SZ_S),
     260: pair_wait (),
     261: move      (ep_key(KF_P),     ep_ai(AiSelN),         SZ_H),
-    262: move      (ep_region(RegC),  ep_ai(3'd0),           SZ_H),
-    263: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_H),
-    264: ai_sized  (AI_SUB,           3'd0, 3'd1, 3'd2, SZ_H),
+    262: move      (ep_region(RegC),  ep_ai(AiSelA),         SZ_H),
+    263: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_H),
+    264: ai_sized  (AI_SUB,           AiSelA, AiSelB, AiSelC, SZ_H),
     265: ai_wait   (),
-    266: move      (ep_ai(3'd2),      ep_region(RegS),       SZ_H),
+    266: move      (ep_ai(AiSelC),    ep_region(RegS),       SZ_H),
     267: move      (ep_key(KF_QINV),  ep_region(RegD),       SZ_H),
     268: mont0_h   (RegS,  RegD,  BSRC_Q,   RegS),
     269: pair_wait (),
@@ -372,17 +386,17 @@ module rpk_expseq_rom
     271: plain     (RegC,  RegS,  {1'b0, RegD}, SZ_H, 1'b0),
     272: pair_wait (),
     273: move      (ep_key(KF_N),     ep_ai(AiSelN),         SZ_S),
-    274: move      (ep_of(EP_ZERO),   ep_ai(3'd0),           SZ_S),
-    275: move      (ep_spad(WorkMQ),  ep_ai(3'd0),           SZ_H),
-    276: move      (ep_region(RegD),  ep_ai(3'd1),           SZ_S),
-    277: ai        (AI_ADD,           3'd0, 3'd1, 3'd2),
+    274: move      (ep_of(EP_ZERO),   ep_ai(AiSelA),         SZ_S),
+    275: move      (ep_spad(WorkMQ),  ep_ai(AiSelA),         SZ_H),
+    276: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_S),
+    277: ai        (AI_ADD,           AiSelA, AiSelB, AiSelC),
     278: ai_wait   (),
 
-    // back in n: unblind with r^-1
+    // UNBLINDING IN N
     279: move      (ep_key(KF_N),     ep_pair(PairSelN),     SZ_S),
     280: move      (ep_spad(WorkN0),  ep_pair(PairSelN0),    SZ_ONE),
     281: move      (ep_spad(WorkR2N), ep_region(RegR2),      SZ_S),
-    282: move      (ep_ai(3'd2),      ep_region(RegS),       SZ_S),
+    282: move      (ep_ai(AiSelC),    ep_region(RegS),       SZ_S),
     283: branch    (C_NO_BLIND,       RsaResult),
     284: move      (ep_spad(WorkRInv), ep_region(RegC),      SZ_S),
     285: mont0     (RegS,  RegC,  BSRC_Q,   RegS),
@@ -391,19 +405,20 @@ module rpk_expseq_rom
     288: move      (ep_region(RegS),  ep_spad(WorkResult),   SZ_S),
     289: branch    (C_NO_VERIFY,      RsaStore),
 
-    // verify: result^e mod n must equal m
+    // VERIFY
+    // result^e mod n must equal m
     290: mont0     (RegS,  RegR2, BSRC_Q,   RegS),
     291: mont0     (RegR2, RegR2, BSRC_ONE, RegC),
     292: mont0     (RegR2, RegR2, BSRC_ONE, RegD),
     293: msd_key   (),
     294: mont0     (RegC,  RegC,  BSRC_ONE, RegS),
     295: pair_wait (),
-    296: move      (ep_region(RegS),  ep_ai(3'd0),           SZ_S),
-    297: move      (ep_spad(WorkA),   ep_ai(3'd1),           SZ_S),
-    298: ai        (AI_CMP,           3'd0, 3'd1, 3'd0),
+    296: move      (ep_region(RegS),  ep_ai(AiSelA),         SZ_S),
+    297: move      (ep_spad(WorkA),   ep_ai(AiSelB),         SZ_S),
+    298: ai        (AI_CMP,           AiSelA, AiSelB, AiSelA),
     299: ai_wait   (),
     300: branch    (C_NO_FLAG,        FailVerify),
-    301: ai        (AI_CMP,           3'd1, 3'd0, 3'd0),
+    301: ai        (AI_CMP,           AiSelB, AiSelA, AiSelA),
     302: ai_wait   (),
     303: branch    (C_NO_FLAG,        FailVerify),
     304: move      (ep_spad(WorkResult), ep_spad(WorkOut),  SZ_S),
