@@ -185,6 +185,10 @@ the table's order. A few points the table leaves open are settled this way:
 * The slot's s is compared with ceil(bits/64) computed one bit wider than s,
   so a ``bits`` above 4,096 gives ``SLOT_MISMATCH``, as the table's order
   says, rather than ``BAD_SIZE``.
+* A slot job must have ``len_out`` of exactly 8*s. We compare ``len_out``
+  with 8*ceil(bits/64) rather than with the slot's s, to keep the slot table
+  off that path. The two are equal in every job that passes the slot checks,
+  and a job that fails them ends with ``SLOT_MISMATCH`` first.
 * ``ZEROIZE`` checks no size at all, and ``KEY_LOAD`` only ``bits``.
 * ``ebits`` is ignored by ``MODMUL``, ``MODINV`` and ``RSA_CRT_PRIV``.
 * An operand is out of range when ``addr + len`` exceeds 2^40. An operand of

@@ -128,7 +128,13 @@ module rpk_host_decode
   assign len_b_bad = (op_modmul && (desc.len_b > max_len)) ||
       (exp_in_memory && (desc.len_b > max_exp_len));
   assign len_n_bad = uses_n && ((desc.len_n == '0) || (desc.len_n > max_len));
-  assign len_out_bad = uses_a && ((desc.len_out < min_out_len) || (desc.len_out > max_len));
+
+  // A slot job must write all 8*s bytes, because the slot's modulus can be longer than bits. A
+  // job that passes the slot checks has words equal to the slot's s, so max_len is compared and
+  // the slot table stays off this path.
+  assign len_out_bad = uses_a && ((desc.len_out < min_out_len) || (desc.len_out > max_len) ||
+      (slot_named && (desc.len_out != max_len)));
+
   assign size_bad = bits_bad || ebits_bad || len_a_bad || len_b_bad || len_n_bad || len_out_bad;
 
   // ADDRESSES

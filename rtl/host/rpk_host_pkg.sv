@@ -3,8 +3,16 @@ package rpk_host_pkg;
   import rpk_pkg::*;
 
   // WIDTHS
-  localparam int unsigned DescBaseW = AxiAw - 6;  // 64-byte aligned
-  localparam int unsigned CplBaseW = AxiAw - 4;  // 16-byte aligned
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned RecordBytes = 16;
+  localparam int unsigned DescAlignW = $clog2(DescBytes);
+  localparam int unsigned CplAlignW = $clog2(RecordBytes);
+  localparam int unsigned DescBaseW = AxiAw - DescAlignW;
+  localparam int unsigned CplBaseW = AxiAw - CplAlignW;
+  localparam int unsigned DescLoW = ApbDw - DescAlignW;  // base bits in DESC_BASE_LO
+  localparam int unsigned CplLoW = ApbDw - CplAlignW;  // base bits in CPL_BASE_LO
+  localparam int unsigned DescHiW = DescBaseW - DescLoW;
+  localparam int unsigned CplHiW = CplBaseW - CplLoW;
   localparam int unsigned SizeW = 4;  // log2 of the entry count
   localparam int unsigned NumLoads = 3;  // A, B, N
   localparam int unsigned PendW = 3;  // DMA commands in flight
@@ -16,8 +24,14 @@ package rpk_host_pkg;
   // sent, so this delay is added to it and must track rpk_dma.
   localparam int unsigned RecordAwDelay = 4;
 
+  // REGISTER OFFSETS
+  localparam int unsigned RegWordLsb = 2;  // 32-bit registers
+  localparam int unsigned GlobalSelW = 3;
+  localparam int unsigned RingSelLsb = RegWordLsb + RegSelW;  // 64 bytes per ring
+  localparam int unsigned RingPageLsb = RingSelLsb + RingW;
+
   // GLOBAL REGISTERS
-  typedef enum logic [2:0] {
+  typedef enum logic [GlobalSelW-1:0] {
     GR_ID              = 3'd0,
     GR_CAPS            = 3'd1,
     GR_STATUS          = 3'd2,
@@ -33,7 +47,7 @@ package rpk_host_pkg;
   localparam int unsigned StatusRingLsb = 2;
 
   // RING REGISTERS
-  localparam logic [3:0] RingPage = 4'h1;  // paddr[11:8] of 0x100 to 0x1FF
+  localparam logic [ApbAw-RingPageLsb-1:0] RingPage = 4'h1;  // 0x100 to 0x1FF
 
   typedef enum logic [RegSelW-1:0] {
     RR_DESC_BASE_LO = 4'd0,

@@ -84,14 +84,14 @@ module rpk_host_regs
 
   assign access = psel && penable && rst_n;
   assign secure_access = !nonsecure_access;
-  assign aligned = paddr[1:0] == 2'b00;
-  assign global_hit = paddr[11:5] == 7'h00;
-  assign ring_hit = paddr[11:8] == RingPage;
-  assign ring_sel = paddr[7:6];
-  assign reg_sel = ring_reg_e'(paddr[5:2]);
-  assign global_sel = global_reg_e'(paddr[4:2]);
-  assign mapped        = aligned && ((global_hit && (paddr[4:2] <= GR_ENTROPY_TIMEOUT)) ||
-      (ring_hit && (paddr[5:2] <= RR_RING_STATUS)));
+  assign aligned = paddr[RegWordLsb-1:0] == '0;
+  assign global_hit = paddr[ApbAw-1:RegWordLsb+GlobalSelW] == '0;
+  assign ring_hit = paddr[ApbAw-1:RingPageLsb] == RingPage;
+  assign ring_sel = paddr[RingSelLsb+:RingW];
+  assign reg_sel = ring_reg_e'(paddr[RegWordLsb+:RegSelW]);
+  assign global_sel = global_reg_e'(paddr[RegWordLsb+:GlobalSelW]);
+  assign mapped = aligned && ((global_hit && (global_sel <= GR_ENTROPY_TIMEOUT)) ||
+      (ring_hit && (reg_sel <= RR_RING_STATUS)));
 
   // WRITE CHECKS
   logic ring_blocked;
@@ -191,10 +191,10 @@ module rpk_host_regs
       irq_enable_q <= '0;
     end else begin
       for (int r = 0; r < NumRings; r++) begin
-        if (write_desc_lo[r]) desc_base_q[r][25:0] <= pwdata[31:6];
-        if (write_desc_hi[r]) desc_base_q[r][DescBaseW-1:26] <= pwdata[7:0];
-        if (write_cpl_lo[r]) cpl_base_q[r][27:0] <= pwdata[31:4];
-        if (write_cpl_hi[r]) cpl_base_q[r][CplBaseW-1:28] <= pwdata[7:0];
+        if (write_desc_lo[r]) desc_base_q[r][DescLoW-1:0] <= pwdata[ApbDw-1:DescAlignW];
+        if (write_desc_hi[r]) desc_base_q[r][DescBaseW-1:DescLoW] <= pwdata[DescHiW-1:0];
+        if (write_cpl_lo[r]) cpl_base_q[r][CplLoW-1:0] <= pwdata[ApbDw-1:CplAlignW];
+        if (write_cpl_hi[r]) cpl_base_q[r][CplBaseW-1:CplLoW] <= pwdata[CplHiW-1:0];
         if (write_prod[r]) prod_q[r] <= pwdata[RingIdxW-1:0];
         if (write_irq_enable[r]) irq_enable_q[r] <= pwdata[IrqW-1:0];
 
@@ -275,10 +275,10 @@ module rpk_host_regs
       endcase
     end else begin
       unique case (reg_sel)
-        RR_DESC_BASE_LO: read_value[31:6] = desc_base_q[ring_sel][25:0];
-        RR_DESC_BASE_HI: read_value[7:0] = desc_base_q[ring_sel][DescBaseW-1:26];
-        RR_CPL_BASE_LO: read_value[31:4] = cpl_base_q[ring_sel][27:0];
-        RR_CPL_BASE_HI: read_value[7:0] = cpl_base_q[ring_sel][CplBaseW-1:28];
+        RR_DESC_BASE_LO: read_value[ApbDw-1:DescAlignW] = desc_base_q[ring_sel][DescLoW-1:0];
+        RR_DESC_BASE_HI: read_value[DescHiW-1:0] = desc_base_q[ring_sel][DescBaseW-1:DescLoW];
+        RR_CPL_BASE_LO: read_value[ApbDw-1:CplAlignW] = cpl_base_q[ring_sel][CplLoW-1:0];
+        RR_CPL_BASE_HI: read_value[CplHiW-1:0] = cpl_base_q[ring_sel][CplBaseW-1:CplLoW];
         RR_SIZE: read_value[SizeW-1:0] = size_q[ring_sel];
         RR_CTRL: begin
           read_value[CtrlEnable] = enable_q[ring_sel];
@@ -320,8 +320,8 @@ module rpk_host_regs
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NumRings; r++) begin
-      desc_addr_q[r]   <= {desc_base_q[r], 6'b0} + {24'b0, cons_next[r], 6'b0};
-      record_addr_q[r] <= {cpl_base_q[r], 4'b0} + {26'b0, cons_next[r], 4'b0};
+      desc_addr_q[r]   <= {desc_base_q[r], DescAlignW'(0)} + (AxiAw'(cons_next[r]) << DescAlignW);
+      record_addr_q[r] <= {cpl_base_q[r], CplAlignW'(0)} + (AxiAw'(cons_next[r]) << CplAlignW);
     end
   end
 

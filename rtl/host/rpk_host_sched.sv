@@ -331,7 +331,7 @@ module rpk_host_sched
           cmd_next.op        = DMA_FETCH;
           cmd_next.nonsecure = !secure[pick_ring];
           cmd_next.addr      = desc_addr[pick_ring];
-          cmd_next.len       = 16'd64;
+          cmd_next.len       = ByteLenW'(DescBytes);
           state_d            = S_FETCH;
         end
       end
@@ -518,7 +518,7 @@ module rpk_host_sched
       cmd_next.op        = DMA_RECORD;
       cmd_next.nonsecure = nonsecure_q;
       cmd_next.addr      = record_addr_q;
-      cmd_next.len       = 16'd16;
+      cmd_next.len       = ByteLenW'(RecordBytes);
       cmd_next.record    = record_next;
     end
   end

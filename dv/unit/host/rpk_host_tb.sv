@@ -770,6 +770,7 @@ module rpk_host_tb
     check(count_ops(mark, DMA_FETCH) == 1, "one FETCH");
     cmd = nth_op(mark, DMA_FETCH, 0);
     check(cmd.addr == 40'(desc_base_of[0]), "FETCH address is DESC_BASE + 64*index");
+    check(cmd.len == 16'd64, "FETCH of 64 bytes");
     check(cmd.nonsecure == 1'b1, "non-secure ring commands are non-secure");
     check(count_ops(mark, DMA_LOAD) == 3, "three LOADs for MODMUL");
     cmd = nth_op(mark, DMA_LOAD, 0);
@@ -796,6 +797,7 @@ module rpk_host_tb
     check(count_ops(mark, DMA_RECORD) == 1, "one RECORD");
     cmd = nth_op(mark, DMA_RECORD, 0);
     check(cmd.addr == 40'(cpl_base_of[0]), "RECORD address is CPL_BASE + 16*index");
+    check(cmd.len == 16'd16, "RECORD of 16 bytes");
 
     job = seq_job_log[seq_job_log.size()-1];
     check(
@@ -1467,6 +1469,7 @@ module rpk_host_tb
     if (uses_n && (len_n == 0 || len_n > 8 * s)) return ST_BAD_SIZE;
     if (uses_a && (len_out < ceil_div(bits, 8) || len_out > 8 * s))
       return ST_BAD_SIZE;
+    if (named && len_out != 8 * slot.words) return ST_BAD_SIZE;
     if (uses_a && spec_span_bad(desc.addr_a, len_a)) return ST_BAD_ADDRESS;
     if (uses_b && spec_span_bad(desc.addr_b, len_b)) return ST_BAD_ADDRESS;
     if (uses_n && spec_span_bad(desc.addr_n, len_n)) return ST_BAD_ADDRESS;
@@ -1670,6 +1673,7 @@ module rpk_host_tb
     desc.opcode = opcode;
     desc.slot = 3'(slot);
     desc.flags = flags;
+    desc.len_out = 16'(8 * ceil_div(bits, 64));
     desc.len_b = 16'hFFFF;  // unused, must not be checked
     desc.addr_b = 64'hFFFF_FFFF_FFFF_FFFF;
     desc.len_n = 16'd0;
@@ -1937,6 +1941,8 @@ module rpk_host_tb
     desc_t desc;
     int index;
     int sweeps;
+    int mark;
+    dma_cmd_t cmd;
     record_t rec;
     $display("test: secret jobs");
     secure_rings_setup();
@@ -1956,6 +1962,49 @@ module rpk_host_tb
       run_job(1, desc, plan_of(outcomes[i]), got, $sformatf(
               "MODEXP_SEC memory outcome %02h", outcomes[i]));
     end
+
+    // whole output of a slot job, on the 2,048-bit slot 1 and the 200-bit slot 3
+    desc = secret_slot(OP_RSA_CRT_PRIV, 1, 1985, 8'h00, 64'h24_0000);
+    desc.len_out = 16'd249;
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 249");
+    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output below 8*s gives BAD_SIZE");
+    desc.len_out = 16'd255;
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 255");
+    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output one byte short gives BAD_SIZE");
+    desc.len_out = 16'd257;
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 257");
+    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output above 8*s gives BAD_SIZE");
+    desc.len_out = 16'd249;
+    desc.addr_out = 64'h100_0000_0000;
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV short output at a bad address");
+    check(got == ST_BAD_SIZE, "short slot output is a size fault before the address");
+    desc = secret_slot(OP_RSA_CRT_PRIV, 1, 1984, 8'h00, 64'h24_0000);
+    desc.len_out = 16'd248;
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1984 on s = 32");
+    check(got == ST_SLOT_MISMATCH, "slot size before the output length");
+    desc = secret_slot(OP_RSA_CRT_PRIV, 1, 1985, 8'h03, 64'h24_0000);
+    check(desc.len_out == 16'd256, "full slot output is 256 bytes");
+    mark = log_mark();
+    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 256");
+    check(got == ST_OK, "RSA_CRT_PRIV with the whole output runs");
+    cmd = nth_op(mark, DMA_STORE, 0);
+    check(cmd.len == 16'd256 && cmd.words == 7'd32 && cmd.base == WorkOut, $sformatf(
+          "STORE of the whole slot output: len %0d, words %0d", cmd.len, cmd.words));
+    desc = secret_slot(OP_MODEXP_SEC, 3, 200, 8'h04, 64'h24_0000);
+    desc.len_out = 16'd25;
+    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 25");
+    check(got == ST_BAD_SIZE, "MODEXP_SEC slot output of ceil(bits/8) gives BAD_SIZE");
+    desc.len_out = 16'd31;
+    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 31");
+    check(got == ST_BAD_SIZE, "MODEXP_SEC slot output one byte short gives BAD_SIZE");
+    desc.len_out = 16'd32;
+    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 32");
+    check(got == ST_OK, "MODEXP_SEC slot with the whole output runs");
+    desc = modexp(1000, 999, 64'h24_0000);
+    desc.opcode = OP_MODEXP_SEC;
+    desc.len_out = 16'd125;
+    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC memory exponent, len_out 125");
+    check(got == ST_OK, "MODEXP_SEC with the exponent in memory keeps the output range");
 
     // odd s: A is zero-filled to 2h words
     run_job(2, secret_slot(OP_RSA_CRT_PRIV, 4, 128, 8'h00, 64'h20_0000), plan_of(ST_OK), got,
@@ -2071,7 +2120,7 @@ module rpk_host_tb
                 desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h05, 64'h30_0000);
                 desc.bits = 13'(bits);
                 desc.len_a = 16'd1;
-                desc.len_out = 16'((ceil_div(bits, 8) > 0) ? ceil_div(bits, 8) : 1);
+                desc.len_out = 16'(8 * ceil_div(bits, 64));
               end
               5: begin
                 desc.opcode = OP_MODEXP_SEC;
@@ -2084,7 +2133,7 @@ module rpk_host_tb
                                    64'h30_0000);
                 desc.bits = 13'(bits);
                 desc.len_a = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
-                desc.len_out = desc.len_a;
+                desc.len_out = (variant == 7) ? 16'(8 * ceil_div(bits, 64)) : desc.len_a;
               end
               8: desc.opcode = OP_MODINV;
               9: desc = key_load(slot, bits, 0, 0);
@@ -2129,7 +2178,7 @@ module rpk_host_tb
                 desc = secret_slot(OP_MODEXP_SEC, slot, 64, 8'h04, 64'h30_0000);
                 desc.bits = 13'(bits);
                 desc.len_a = 16'd8;
-                desc.len_out = 16'(ceil_div(bits, 8) > 0 ? ceil_div(bits, 8) : 1);
+                desc.len_out = 16'(8 * ceil_div(bits, 64));
                 desc.addr_a = 64'h1_0000_0000_0000;
               end
             endcase
