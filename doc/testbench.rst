@@ -46,6 +46,10 @@ Structure
    * - ``u_clear``
      - ``rpk_clear_monitor``
      - Unit buffers and the working half at the record of every secret job.
+   * - ``u_work``
+     - ``rpk_work_monitor``
+     - Every write into the working half, against the watched exponent
+       words of the loaded keys.
    * - ``dut.u_host_idle``
      - ``rpk_host_idle_monitor``
      - Register toggles of the ungated host and power control in the idle
@@ -559,6 +563,33 @@ secret-path tests call ``sec_exempt_modulus(key)`` before such a job, which
 exempts every word of the key's modulus and no other word. The key helper
 ``key_exempt_modulus(key, reason)`` does the same and is not called by any
 test of the list.
+
+Work monitor
+------------
+
+``u_work`` (``rpk_work_monitor``) runs in every top-level test. It is
+clocked by the scratchpad's own clock (``dut.u_spad.clk``) and reads the
+write enables, row addresses and write data of the two working banks
+(``dut.u_spad.bank_we``, ``bank_addr`` and ``bank_wdata``, bits 1:0), so it
+sees every write into the working half, from the DMA, the sequencer and the
+sweeps.
+
+The key helpers call ``u_work.watch(word, reason)`` for the secret
+exponents of every key that loads with ``OK``: the EXP exponent, and dp and
+dq of an RSA key. Only words with 16 to 48 set bits are watched, by the rule
+of the key scoreboard, unless a test asks for every nonzero word
+(``key_watch_exponents(key, 1)``). Zero is never watched. A write of a
+watched word is an error naming the word, its reason and the working word
+address, unless the memory model holds the same eight bytes in a row, first
+byte most significant (``u_mem.holds_word``), because the DMA then brought
+it in from an operand. Such a write is counted as excused. Watched words stay
+watched for the rest of the run.
+
+Tests read ``writes_seen``, ``leaks`` and ``excused``. ``claim_leaks()``
+hands the errors made so far to a self-test. The verdict prints a
+``WORKMON`` line with the watched words, the writes seen, the leaks, the
+excused writes and the errors. Like the other monitors that read signals
+inside the design, it is not built at gate level.
 
 Power and clearing monitors
 ---------------------------

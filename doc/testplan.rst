@@ -65,6 +65,10 @@ decode table. Predictions for the secret opcodes are:
 * ``MODEXP_SEC`` with the exponent in memory gives base^e mod N, e being the
   low ``ebits`` bits of B, after the same modulus and range checks as
   ``MODEXP_PUB``.
+* A job on a slot must have ``len_out`` = 8s, or it ends with ``BAD_SIZE``
+  in the size row of the decode table. A slot keeps no bit length, so its
+  modulus can be longer than ``bits``, and the model pads every slot result
+  to 8s bytes.
 * ``MODEXP_SEC`` with ``SLOT_EXP`` gives base^x mod N for the slot's
   modulus and exponent. ``BLIND`` does not change the result, because the
   slot is prime and x + r(N - 1) is x modulo the group order. 0^0 is 1.
@@ -502,6 +506,16 @@ Gaps in the secret-path tests
 * The order in which the s + 1 TRNG words of an RSA job are used is not in
   the specification, so the tests count words but do not predict results
   that depend on them.
+* With every TRNG word 0 an exponent blinding factor is 2^63, and
+  2^63(N - 1) is a multiple of 2^64 for every odd N. The lowest word of
+  x + r(N - 1) is then the lowest word of x, and the same holds for dp and
+  dq. The sequencer note keeps the blinded exponent in the working half, so
+  ``blind_zero_words`` must report word 0 of x, dp and dq on a design that
+  follows the specification, and it is listed as a known issue. The rule
+  that r is never 0 does not keep a key word out of the working half.
+* Every slot job of the secret-path tests that is meant to run has
+  ``len_out`` = 8s, so output padding above ceil(bits/8) is run on public
+  jobs and on slot jobs whose ``bits`` is a multiple of 64.
 * ``trng`` places its boundary words at offsets T - 4 to T + 4 after
   ``trng_ready`` rises, on one job size and one T. *Ruacana-PKE interface*
   (section Random words) ends a wait without a word after exactly T cycles,
@@ -1672,26 +1686,36 @@ checked on its own. Each runs in well under a minute.
        is found as in ``irq_race``, and every offset must be hit.
    * - ``slot_decode``
      - 304
-     - Slots loaded with RSA-576, EXP-128 and the prime EXP-128 key, then
-       jobs that pass the slot checks and fail a later row: ``SLOT_EXP``
-       with ``ebits`` 64, 1 and, on the prime slot with ``BLIND``, 128
-       (``BAD_SIZE``), ``ebits`` with a size mismatch (``SLOT_MISMATCH``
-       first), ``len_a`` and ``len_out`` out of range (``BAD_SIZE``), an
-       output with bit 40 or 63 set, an A that ends above 2^40 - 1 and an
-       empty A with bit 45 set (``BAD_ADDRESS``), and size before address.
-       Jobs with bad lengths and addresses in B and N, which slot jobs do
-       not use, must run. The model must give the status of the decode
-       table, and the record must match the model.
+     - Slots loaded with RSA-576, EXP-128, the prime EXP-128 key and
+       RSA-2048, then jobs that pass the slot checks and fail a later row:
+       ``SLOT_EXP`` with ``ebits`` 64, 1 and, on the prime slot with
+       ``BLIND``, 128 (``BAD_SIZE``), ``ebits`` with a size mismatch
+       (``SLOT_MISMATCH`` first), ``len_a`` and ``len_out`` out of range
+       (``BAD_SIZE``), an output with bit 40 or 63 set, an A that ends above
+       2^40 - 1 and an empty A with bit 45 set (``BAD_ADDRESS``), and size
+       before address. Jobs with bad lengths and addresses in B and N, which
+       slot jobs do not use, must run. Then ``bits`` below the slot's
+       modulus length with the same s: 100 bits on EXP-128 with ``len_out``
+       13 and 15, 520 bits on RSA-576 with 65 and 71, and 1,985 bits on
+       RSA-2048 with 249 must give ``BAD_SIZE``, and the same jobs with
+       ``len_out`` = 8s (16, 72 and 256) must write the model's whole
+       result. The model must give the status of the decode table, the
+       record must match the model, and every rejected job may read only
+       its descriptor and write only its record.
    * - ``blind_zero_words``
      - 305
      - Every TRNG word is 0. ``RSA_CRT_PRIV`` with ``BLIND`` (with and
        without ``VERIFY``) then has r = 0, which has no inverse mod n, so
        the job must end with ``NOT_INVERTIBLE``, after its clear and with no
-       output write. ``MODEXP_SEC`` with ``BLIND`` on a prime slot must give
-       the model's result, because x + 0(N - 1) is x. Every word taken must
-       be 0, and a blinded RSA job with normal words runs afterwards. The
-       TRNG model has no knob for chosen words, so the test writes the
-       model's offered word and its splitmix64 state every cycle.
+       output write. Its r_p and r_q are 2^63. ``MODEXP_SEC`` with
+       ``BLIND`` on a prime slot has r = 2^63 and must give the model's
+       result. Every nonzero word of the prime slot's x and of the RSA
+       slot's dp and dq is watched by the work monitor, and none may be
+       written into the working half during any of these jobs. Each job must
+       show working-half writes to the monitor. Every word taken must be 0,
+       and a blinded RSA job with normal words runs afterwards. The TRNG
+       model has no knob for chosen words, so the test writes the model's
+       offered word and its splitmix64 state every cycle.
    * - ``trng_wait``
      - 306
      - With a starved source: ``ENTROPY_TIMEOUT`` set from 0 to 20 during a
@@ -1914,7 +1938,9 @@ every test of the list, not only in these.
        reserved flag bit, at the slot's size and at 200 bits, from a secure
        and a non-secure ring. Each record must carry the first failing
        status of the decode order with zero product counts, and the output
-       area of every rejected job must be untouched. ``KEY_LOAD`` and
+       area of every rejected job must be untouched. A third size, 100 bits
+       (520 for the RSA slot), has the slot's s but a ``len_out`` of
+       ceil(bits/8) below 8s, so its slot jobs must give ``BAD_SIZE``. ``KEY_LOAD`` and
        ``ZEROIZE`` jobs that would pass decode are left out, because they
        would change the slots. Of the jobs that pass decode, one in four
        (chosen by the seed) is run, and its result is checked. Ten
@@ -1926,8 +1952,11 @@ every test of the list, not only in these.
        carries a planted key word, in big-endian and little-endian order,
        inside one beat and across two beats. Each must be reported, a word
        with 4 set bits must not, and a planted half on ``PRDATA`` must be
-       reported for both halves. The test takes the reports it planted out
-       of the error count.
+       reported for both halves. For the work monitor, a watched word that
+       only a ``MODMUL`` result holds must be reported when the result is
+       written into the working half, and one that operand A also holds in
+       memory must be excused. The test takes the reports it planted out of
+       the error count.
    * - ``zeroize``
      - seeds 68, 168
      - Eight loaded slots. ``ZEROIZE`` of one slot sweeps it and leaves the
@@ -1960,6 +1989,15 @@ Known issues and gaps of the key tests:
   a public modulus (RSA on m = n - 1) as a leak, unless the test exempts
   that word.
 * ``slot_reject`` runs a quarter of the jobs that pass decode.
+* The work monitor watches the EXP exponent, dp and dq of every key loaded
+  through the key helpers, but in every test other than
+  ``blind_zero_words`` only words with 16 to 48 set bits. p, q and qinv are
+  not watched, because a Montgomery product of a message that is a
+  multiple of p is p itself, and such derived values may be kept in the
+  working half. n and e are public. A watched word is matched by value, so
+  a word that a test also placed in memory is excused, and the top word of
+  an operand shorter than a whole word, which has no eight bytes in
+  memory, is not. The monitor is not built at gate level.
 * The bad keys with a wrong dp are not used here. They pass the load
   checks, and their ``RSA_CRT_PRIV`` results need a prediction from the
   CRT fields rather than from d.

@@ -11,5 +11,6 @@ dv/tb/rpk_qch_model.sv
 dv/tb/rpk_toggle_monitor.sv
 dv/tb/rpk_host_idle_monitor.sv
 dv/tb/rpk_clear_monitor.sv
+dv/tb/rpk_work_monitor.sv
 dv/tb/rpk_cover_monitor.sv
 dv/tb/rpk_tb.sv

@@ -352,6 +352,7 @@ package rpk_model_pkg;
       if (memory_exp && d.len_b > 8 * ceil_div(d.ebits, 64)) return 8'(ST_BAD_SIZE);
       if (!uses_slot && (d.len_n < 1 || d.len_n > max_len)) return 8'(ST_BAD_SIZE);
       if (d.len_out < ceil_div(d.bits, 8) || d.len_out > max_len) return 8'(ST_BAD_SIZE);
+      if (uses_slot && d.len_out != max_len) return 8'(ST_BAD_SIZE);
 
       // Addresses
       if (address_bad(d.addr_a, d.len_a)) return 8'(ST_BAD_ADDRESS);

@@ -191,6 +191,18 @@ module rpk_axi_mem
     for (int i = 0; i < len; i++) data.push_back(read_byte(addr + 64'(i)));
   endfunction
 
+  // Eight written bytes in a row that read as the word, first byte most
+  // significant
+  function automatic bit holds_word(logic [63:0] word);
+    foreach (mem[addr]) begin
+      bit found = 1;
+      for (int k = 0; k < 8 && found; k++)
+        found = mem.exists(addr + 64'(k)) && mem[addr+64'(k)] == byte'(word[8*(7-k)+:8]);
+      if (found) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void fill(longint addr, int len, byte value);
     for (int i = 0; i < len; i++) mem[addr+64'(i)] = value;
   endfunction

@@ -390,6 +390,16 @@ module rpk_tb;
       .sweep_kind      (dut.sweep.kind),
       .sweep_busy      (dut.sweep.busy)
   );
+
+  // Writes land at the scratchpad's own clock edges
+  rpk_work_monitor u_work (
+      .clk       (dut.u_spad.clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle_count),
+      .bank_we   (dut.u_spad.bank_we[1:0]),
+      .bank_addr (dut.u_spad.bank_addr[1:0]),
+      .bank_wdata(dut.u_spad.bank_wdata[1:0])
+  );
 `endif
 
   // COVER POINTS
@@ -456,7 +466,7 @@ module rpk_tb;
     return 0;
 `else
     return int'(u_toggle.error_count) + int'(u_clear.error_count) +
-        int'(dut.u_host_idle.error_count);
+        int'(dut.u_host_idle.error_count) + int'(u_work.error_count);
 `endif
   endfunction
 
@@ -706,6 +716,9 @@ module rpk_tb;
     repeat (2) @(posedge clk);
     u_mem.final_check();
     u_key_sb.summary();
+`ifndef RPK_GLS
+    u_work.summary();
+`endif
     if (tb_check_count == 0) tb_error("the test ran no checks");
     errors = total_errors();
     if (errors == 0) begin

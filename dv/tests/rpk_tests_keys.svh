@@ -118,6 +118,7 @@ class rpk_tests_keys extends rpk_tests;
     if (memory_exp && d.len_b > 8 * ((d.ebits + 63) / 64)) return 8'(rpk_pkg::ST_BAD_SIZE);
     if (uses_n && (d.len_n < 1 || d.len_n > max_len)) return 8'(rpk_pkg::ST_BAD_SIZE);
     if (d.len_out < (d.bits + 7) / 8 || d.len_out > max_len) return 8'(rpk_pkg::ST_BAD_SIZE);
+    if (uses_slot && d.len_out != max_len) return 8'(rpk_pkg::ST_BAD_SIZE);
 
     // addresses
     if (rpk_model_pkg::rpk_model::address_bad(d.addr_a, d.len_a))
@@ -251,14 +252,14 @@ class rpk_tests_keys extends rpk_tests;
   endfunction
 
   // RSA_CRT_PRIV or MODEXP_SEC with SLOT_EXP on a random base below the
-  // key's modulus
+  // key's modulus, with the whole 8s-byte output a slot job must write
   function rpk_model_pkg::rpk_job key_random_job(int slot, rpk_key key, logic [7:0] flags);
     rpk_model_pkg::byte_q_t a;
     logic [7:0] opcode = key.rsa ? 8'(rpk_pkg::OP_RSA_CRT_PRIV) : 8'(rpk_pkg::OP_MODEXP_SEC);
     int len = (key.bits + 7) / 8;
     if (!key.rsa) flags[rpk_pkg::FlagSlotExp] = 1;
     fw_random_below(key.n, len, a);
-    return key_job(opcode, slot, key.bits, flags, a, len, $urandom_range(0, 15));
+    return key_job(opcode, slot, key.bits, flags, a, 8 * key.words(), $urandom_range(0, 15));
   endfunction
 
   // RUNNING
@@ -331,10 +332,38 @@ class rpk_tests_keys extends rpk_tests;
 
     // Slot state by the interface note
     if (decoded) key_slot[slot] = x.status == 8'(rpk_pkg::ST_OK) ? key.copy() : null;
+    if (decoded && x.status == 8'(rpk_pkg::ST_OK)) key_watch_exponents(key);
 
     key_check_taken(job.name, words, taken_least, taken_expected);
     u_km.load_stream(none, -1);
   endtask
+
+  // WORKING-HALF WATCH
+  // The secret exponents (an EXP exponent, dp and dq) must never be written
+  // into the working half. Words with fewer than 16 or more than 48 set bits
+  // turn up in ordinary data, as in the key scoreboard, so they are watched
+  // only when `every_word` asks for all nonzero words.
+  function void key_watch_field(rpk_model_pkg::byte_q_t value, int count, string what,
+                                bit every_word);
+`ifndef RPK_GLS
+    bit [63:0] words[$];
+    void'(key_words_of(value, count, words));
+    foreach (words[i]) begin
+      int ones = $countones(words[i]);
+      if (every_word || (ones >= 16 && ones <= 48))
+        u_work.watch(words[i], $sformatf("word %0d of %s", i, what));
+    end
+`endif
+  endfunction
+
+  function void key_watch_exponents(rpk_key key, bit every_word = 0);
+    if (key.rsa) begin
+      key_watch_field(key.dp, key.half(), {"dp of ", key.name}, every_word);
+      key_watch_field(key.dq, key.half(), {"dq of ", key.name}, every_word);
+    end else begin
+      key_watch_field(key.e, key.words(), {"the exponent of ", key.name}, every_word);
+    end
+  endfunction
 
   // Index in the stream of the first word that fails a load check, or -1
   function int key_first_bad_word(rpk_key key);
@@ -578,6 +607,7 @@ class rpk_tests_keys extends rpk_tests;
 
     if (status == 8'(rpk_pkg::ST_OK)) begin
       key_slot[slot] = key.copy();
+      key_watch_exponents(key);
       $display("NOTE: %s completed before the abort landed", job.name);
     end else begin
       key_slot[slot] = null;
@@ -797,7 +827,9 @@ class rpk_tests_keys extends rpk_tests;
   // SLOT REJECT TEST
   // Slot 0 empty, 1 RSA, 2 EXP, 3 prime EXP. Every opcode with every flag
   // combination of BLIND, VERIFY and SLOT_EXP against every slot, at the
-  // slot's size and a wrong one, from both rings.
+  // slot's size, at a wrong one and at a smaller one of the same s, from
+  // both rings. The output length is ceil(bits/8), so a slot job at the
+  // smaller size fails on len_out.
   function rpk_model_pkg::rpk_job key_reject_job(logic [7:0] opcode, int slot, int bits,
                                                  logic [7:0] flags);
     rpk_model_pkg::rpk_job job;
@@ -830,6 +862,7 @@ class rpk_tests_keys extends rpk_tests;
     logic [7:0] status;
     int counts[string];
     int bits_of_slot[4];
+    int short_of_slot[4];
     int load_sizes[$] = '{0, 1, 64, 127, 4097, 8191, 'h10000, 'h10001, 'h11001, 'h11fff};
 
     keys_read("keys_rsa.txt", rsa_keys);
@@ -841,6 +874,7 @@ class rpk_tests_keys extends rpk_tests;
     key_load_good(0, 2, keys_find(exp_keys, "exp128_0"), 0);
     key_load_good(0, 3, keys_find(exp_keys, "prime128"), 0);
     bits_of_slot = '{128, 576, 128, 128};
+    short_of_slot = '{100, 520, 100, 100};
 
     opcodes = {8'h00, 8'h08, 8'hff, 8'(rpk_pkg::OP_MODMUL), 8'(rpk_pkg::OP_MODEXP_PUB),
                8'(rpk_pkg::OP_MODEXP_SEC), 8'(rpk_pkg::OP_RSA_CRT_PRIV), 8'(rpk_pkg::OP_MODINV),
@@ -850,9 +884,9 @@ class rpk_tests_keys extends rpk_tests;
       foreach (opcodes[o]) begin
         for (int slot = 0; slot < 4; slot++) begin
           for (int combo = 0; combo < 9; combo++) begin
-            for (int wrong = 0; wrong < 2; wrong++) begin
+            for (int size = 0; size < 3; size++) begin
               logic [7:0] flags = combo == 8 ? 8'h40 : 8'(combo[2:0]);
-              int bits = wrong ? 200 : bits_of_slot[slot];
+              int bits = size == 0 ? bits_of_slot[slot] : size == 1 ? 200 : short_of_slot[slot];
               rpk_model_pkg::rpk_job job = key_reject_job(opcodes[o], slot, bits, flags);
               logic [7:0] expected;
               job.secure = fw_secure[ring];
@@ -1060,6 +1094,55 @@ class rpk_tests_keys extends rpk_tests;
              job.name, w, reports, expected_reports == 0 ? "" : "at least ", expected_reports));
   endtask
 
+  // A MODMUL whose result holds a watched word at word 3, either only in
+  // the result (a = T/2, b = 2) or also in operand a (a = T, b = 1)
+  task key_plant_work(logic [63:0] w, bit in_memory);
+`ifdef RPK_GLS
+    fw_fail("the work monitor is not built at gate level");
+`else
+    rpk_model_pkg::rpk_job job;
+    rpk_model_pkg::byte_q_t n, t, a, b;
+    int leaks;
+    int excused_before;
+    bit carry;
+    fw_random_modulus(512, n);
+    fw_random_below(n, 64, t);
+    t[0] = 8'h00;
+    for (int k = 0; k < 8; k++) t[32+k] = w[8*(7-k)+:8];
+    t[63] = t[63] & 8'hfe;
+    if (in_memory) begin
+      a = t;
+      b = {8'h01};
+    end else begin
+      a = t;
+      carry = 0;
+      foreach (a[i]) begin
+        bit low = a[i][0];
+        a[i] = {carry, a[i][7:1]};
+        carry = low;
+      end
+      b = {8'h02};
+    end
+    job = fw_job(8'(rpk_pkg::OP_MODMUL), 512, 0);
+    job.name = $sformatf("plant_work_%s", in_memory ? "operand" : "result");
+    fw_place(job, a, b, n, 64);
+    u_work.watch(w, "a planted word");
+    excused_before = u_work.excused;
+    fw_check(in_memory == u_mem.holds_word(w), $sformatf(
+             "%s: word %016h in memory %0d before the job", job.name, w, u_mem.holds_word(w)));
+    fw_post(0, job);
+    fw_run(0, KeysJobTimeout);
+    leaks = u_work.claim_leaks();
+    if (in_memory)
+      fw_check(leaks == 0 && u_work.excused > excused_before, $sformatf(
+               "%s: word %016h gave %0d leaks and %0d excused writes, expected 0 and some",
+               job.name, w, leaks, u_work.excused - excused_before));
+    else
+      fw_check(leaks >= 1, $sformatf("%s: word %016h gave %0d leaks, expected at least 1",
+                                     job.name, w, leaks));
+`endif
+  endtask
+
   task test_key_scoreboard();
     logic [63:0] w;
     logic [31:0] value;
@@ -1090,6 +1173,11 @@ class rpk_tests_keys extends rpk_tests;
       fw_check(reports == 1, $sformatf("PRDATA %08h of key word %016h gave %0d reports, expected 1",
                                        value, w, reports));
     end
+
+    // Working-half writes, reported only when the word is not in memory
+    $display("NOTE: the work monitor reports below are planted and counted by the test");
+    key_plant_work(key_random_word(), 0);
+    key_plant_work(key_random_word(), 1);
     fw_finish("key_scoreboard");
   endtask
 

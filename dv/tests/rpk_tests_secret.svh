@@ -143,14 +143,14 @@ class rpk_tests_secret extends rpk_tests_keys;
   endfunction
 
   // JOB BUILDING
-  // Operand and output at random byte offsets and a random output length,
-  // unless `fixed` asks for one layout for every job
+  // Operand and output at random byte offsets, unless `fixed` asks for one
+  // layout for every job. A slot job writes all 8s bytes of its result.
   function rpk_model_pkg::rpk_job sec_slot_job(logic [7:0] opcode, int slot, rpk_key key,
                                                rpk_model_pkg::byte_q_t a, logic [7:0] flags,
                                                string name, bit fixed = 0);
     rpk_model_pkg::rpk_job job = fw_job(opcode, key.bits);
     int s = test_words(key.bits);
-    int len_out = (!fixed && $urandom_range(0, 1) == 1) ? 8 * s : (key.bits + 7) / 8;
+    int len_out = 8 * s;
     int offset_a = fixed ? 0 : $urandom_range(0, 15);
     int offset_out = fixed ? 0 : $urandom_range(0, 15);
     rpk_model_pkg::byte_q_t none;
@@ -466,7 +466,7 @@ class rpk_tests_secret extends rpk_tests_keys;
       d.slot = 3'd7;
       d.bits = 13'(bits);
       d.len_a = 16'(a_hex.len() / 2);
-      d.len_out = 16'(a_hex.len() / 2);
+      d.len_out = 16'(8 * ((bits + 63) / 64));
       d.addr_a = FwDataArea;
       d.addr_out = FwDataArea + 64'h1000;
       void'(rpk_model_pkg::hex_string_bytes(a_hex, a));
@@ -1008,28 +1008,47 @@ class rpk_tests_secret extends rpk_tests_keys;
              rpk_model_pkg::status_name(job.predicted.status),
              rpk_model_pkg::status_name(8'(expected))
              ));
+    if (expected != rpk_pkg::ST_OK) sec_check_decode_traffic(job);
   endtask
 
+  // A decode reject reads its descriptor and writes its record, and nothing else
+  function void sec_check_decode_traffic(rpk_model_pkg::rpk_job job);
+    longint unsigned descriptor = fw_desc_base[job.ring] + 64'(64 * job.index);
+    longint unsigned record = fw_cpl_base[job.ring] + 64'(16 * job.index);
+    int reads = 0;
+    int writes = 0;
+    foreach (u_mem.ar_log[i]) if (u_mem.ar_log[i].addr != descriptor) reads++;
+    foreach (u_mem.aw_log[i]) if (u_mem.aw_log[i].addr != record) writes++;
+    fw_check(reads == 0 && writes == 0, $sformatf(
+             "%s: %0d reads and %0d writes besides the descriptor and the record", job.name,
+             reads, writes));
+  endfunction
+
   task test_slot_decode();
-    rpk_key rsa, exp_key, prime;
+    rpk_key rsa, exp_key, prime, rsa_large;
     rpk_model_pkg::byte_q_t m, padded;
     rpk_model_pkg::rpk_job job;
-    int rsa_slot, exp_slot, prime_slot;
+    int rsa_slot, exp_slot, prime_slot, large_slot;
     longint unsigned budget = sec_job_budget(576) * 2;
+    longint unsigned large_budget = sec_job_budget(1024) * 2;
     logic [7:0] op_sec = 8'(rpk_pkg::OP_MODEXP_SEC);
     logic [7:0] op_rsa = 8'(rpk_pkg::OP_RSA_CRT_PRIV);
+    int exp_short_len[$] = '{13, 15, 16};
+    int rsa_short_len[$] = '{65, 71, 72};
 
     sec_setup(20_000_000);
     rsa = sec_named("rsa576_0");
     exp_key = sec_named("exp128_0");
     prime = sec_named("prime128");
-    if (rsa == null || exp_key == null || prime == null) begin
+    rsa_large = sec_named("rsa2048_0");
+    if (rsa == null || exp_key == null || prime == null || rsa_large == null) begin
       fw_finish("slot_decode");
       return;
     end
     sec_load(0, rsa, rsa_slot);
     sec_load(0, exp_key, exp_slot);
     sec_load(0, prime, prime_slot);
+    sec_load(0, rsa_large, large_slot);
 
     // EXP slot: ebits must be 0
     sec_message(exp_key, "random", m);
@@ -1103,6 +1122,37 @@ class rpk_tests_secret extends rpk_tests_keys;
     job.desc.len_n = 16'h1000;
     job.desc.addr_n = 64'hffff_ffff_ffff_ffff;
     sec_decode_run(job, rpk_pkg::ST_OK, budget);
+
+    // A slot keeps no bit length, so with bits below the slot's modulus
+    // length only len_out = 8s is accepted, and the whole result is written
+    sec_message(exp_key, "random", m);
+    foreach (exp_short_len[i]) begin
+      job = sec_slot_job(op_sec, exp_slot, exp_key, m, 8'h00, $sformatf(
+                         "slot_exp_bits_100_len_out_%0d", exp_short_len[i]), 1);
+      job.desc.bits = 13'd100;
+      job.desc.len_out = 16'(exp_short_len[i]);
+      sec_decode_run(job, exp_short_len[i] == 16 ? rpk_pkg::ST_OK : rpk_pkg::ST_BAD_SIZE, budget);
+    end
+    sec_message(rsa, "random", m);
+    foreach (rsa_short_len[i]) begin
+      job = sec_slot_job(op_rsa, rsa_slot, rsa, m, 8'h00, $sformatf(
+                         "slot_rsa_bits_520_len_out_%0d", rsa_short_len[i]), 1);
+      job.desc.bits = 13'd520;
+      job.desc.len_out = 16'(rsa_short_len[i]);
+      sec_decode_run(job, rsa_short_len[i] == 72 ? rpk_pkg::ST_OK : rpk_pkg::ST_BAD_SIZE, budget);
+    end
+
+    // RSA-2048 on bits = 1985, which gives s = 32 and ceil(bits/8) = 249
+    sec_message(rsa_large, "random", m);
+    job = sec_slot_job(op_rsa, large_slot, rsa_large, m, 8'h00, "slot_rsa2048_bits_1985_len_out_249",
+                       1);
+    job.desc.bits = 13'd1985;
+    job.desc.len_out = 16'd249;
+    sec_decode_run(job, rpk_pkg::ST_BAD_SIZE, large_budget);
+    job = sec_slot_job(op_rsa, large_slot, rsa_large, m, 8'h00, "slot_rsa2048_bits_1985_len_out_256",
+                       1);
+    job.desc.bits = 13'd1985;
+    sec_decode_run(job, rpk_pkg::ST_OK, large_budget);
     fw_finish("slot_decode");
   endtask
 
@@ -1128,6 +1178,26 @@ class rpk_tests_secret extends rpk_tests_keys;
              nonzero));
   endfunction
 
+  // Runs one job with every TRNG word 0 and checks that the work monitor
+  // saw the job write the working half, so its watch was live
+  task sec_zero_word_run(rpk_model_pkg::rpk_job job, longint unsigned budget,
+                         logic [7:0] status_override = 8'hff);
+`ifdef RPK_GLS
+    // The netlist keeps no bank names, so the watch cannot run
+    sec_run(0, job, budget, status_override);
+    fw_fail({job.name, ": the work monitor is not built at gate level"});
+`else
+    int writes_before = u_work.writes_seen;
+    int leaks_before = u_work.leaks;
+    sec_run(0, job, budget, status_override);
+    sec_check_zero_words(job.name);
+    fw_check(u_work.writes_seen > writes_before, $sformatf(
+             "%s: no working-half write seen", job.name));
+    $display("NOTE: %s: %0d working-half writes, %0d of them a watched exponent word",
+             job.name, u_work.writes_seen - writes_before, u_work.leaks - leaks_before);
+`endif
+  endtask
+
   task test_blind_zero_words();
     rpk_key rsa, prime;
     rpk_model_pkg::byte_q_t m;
@@ -1145,28 +1215,30 @@ class rpk_tests_secret extends rpk_tests_keys;
     sec_load(0, rsa, rsa_slot);
     sec_load(0, prime, prime_slot);
 
+    // Every nonzero word of x, dp and dq, whatever its bit count
+    key_watch_exponents(rsa, 1);
+    key_watch_exponents(prime, 1);
+
     sec_zero_words = 1;
     fork
       sec_force_zero_words();
     join_none
     wait_cycles(4);
 
-    // r = 0 has no inverse mod n
+    // r = 0 has no inverse mod n, while r_p and r_q are 2^63
     for (int f = 0; f < 2; f++) begin
       logic [7:0] flags = (f == 0) ? 8'h01 : 8'h03;
       sec_message(rsa, "random", m);
       job = sec_slot_job(8'(rpk_pkg::OP_RSA_CRT_PRIV), rsa_slot, rsa, m, flags, $sformatf(
                          "zero_words_rsa_flags%0d", flags));
-      sec_run(0, job, budget, 8'(rpk_pkg::ST_NOT_INVERTIBLE));
-      sec_check_zero_words(job.name);
+      sec_zero_word_run(job, budget, 8'(rpk_pkg::ST_NOT_INVERTIBLE));
     end
 
-    // x + 0(N - 1) is x, so the exponent blinding alone changes nothing
+    // r = 2^63, and x + 2^63 (N - 1) gives the same result as x on a prime N
     sec_message(prime, "random", m);
     job = sec_slot_job(8'(rpk_pkg::OP_MODEXP_SEC), prime_slot, prime, m, 8'h01,
                        "zero_word_sec_blind");
-    sec_run(0, job, budget);
-    sec_check_zero_words(job.name);
+    sec_zero_word_run(job, budget);
 
     sec_zero_words = 0;
     wait_cycles(4);
