@@ -272,7 +272,14 @@ Access rules:
   keeps ``SECURE`` unchanged is allowed at any time.
 * Clearing ``ENABLE`` stops further fetches from the ring. A job already
   fetched runs to completion with the security and addresses it started with,
-  and ``ACTIVE`` stays high until its record's write response returns.
+  and ``ACTIVE`` stays high until its record's write response returns. A
+  write that clears ``ENABLE`` with its access phase no later than the cycle
+  that ends with the previous job's ``CONS`` update always stops the next
+  fetch, because that job is still open then. A write shortly after that
+  cycle, or shortly after a doorbell on an idle ring, meets the fetch in one
+  of two ways, and the order is free: either the job is fetched and runs to
+  completion with its own record, or nothing is fetched and the job waits
+  until ``ENABLE`` is set again.
 * Setting ``ENABLE`` clears ``HALTED``. If a failed record write halts the
   ring in the cycle a ``CTRL`` write sets ``ENABLE``, the halt wins.
 
@@ -319,8 +326,12 @@ in which the ``AWVALID`` of its record write is first high.
 
 A job is running from the cycle its descriptor fetch is requested, so an
 abort that lands before the descriptor has arrived still gives an
-``ABORTED`` record at that index and a sweep. An ``ABORTED`` record carries the
-product counts of the work that ran, or 0.
+``ABORTED`` record at that index and a sweep. This note does not fix how
+soon after a doorbell the fetch is requested, so an abort shortly after a
+doorbell on an idle ring meets the request in one of two ways, and the order
+is free: either ``ENABLE`` is cleared and nothing is fetched, or the job
+gets one ``ABORTED`` record, with or without a descriptor read. An
+``ABORTED`` record carries the product counts of the work that ran, or 0.
 
 In every case ``ENABLE`` is then 0 and the ring's remaining descriptors are
 untouched. A doorbell write during an abort is recorded as usual.
