@@ -1734,6 +1734,131 @@ same way, and ``record_cycles`` reads the first cycle of each valid with
 the same 0.4 ns sampling delay as the race monitor, so both ends of the
 count are seen alike.
 
+Requests that meet
+------------------
+
+Two requests meet where they reach one register, ring, key slot or port
+in the same cycle, or where one arrives while the other is still open.
+*Ruacana-PKE interface* gives the outcome at such a point, or says that
+the order is free. Most points are checked by the race tests above
+(``irq_race``, ``doorbell_race``, ``halt_race``, ``qch_request_race``),
+by ``abort`` and ``clear_abort`` and by the cover monitor's abort rule.
+The tests below cover the rest. They aim each request from a reference
+run at a fixed 4-cycle memory, and where the note allows two outcomes
+they accept either, but only whole: a job is fetched once and has one
+record, or it waits unfetched with ``CONS`` unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``lock_race``
+     - 312
+     - A ``SIZE`` write with the other size is swept from 3 cycles before to
+       3 cycles after the ``CONS`` update of a job, on a ring disabled once
+       the descriptor has been read and on an enabled ring whose record
+       write gets SLVERR. Before the update cycle the write must give
+       ``PSLVERR`` and leave ``SIZE``, ``PROD`` and ``CONS`` as they were.
+       After it the write must be taken, with ``PROD`` and ``CONS`` at 0,
+       the phase at 1 and ``ACTIVE`` low. In the update cycle the halted
+       ring still has ``ENABLE`` set and must refuse. The disabled ring may
+       refuse or take the write there, because the note ends the job at
+       that edge but defines ``ACTIVE`` by the write response, and either
+       outcome must be whole. This build refuses it. Every offset must be
+       hit.
+   * - ``abort_meet``
+     - 313
+     - A 512-bit ``MODMUL`` whose store gets SLVERR is aborted at 20 points
+       from 60 cycles before to 3 cycles after the commit point of a
+       reference run, with fixed operand offsets so that the commit cycle
+       does not move. An abort two or more cycles before it must give
+       ``ABORTED`` without bus error fields, an abort in or after it the
+       job's own ``BUS_ERROR`` record at the reference cycle, and an abort
+       in the cycle before may give either. The sweep must see both. Then a
+       ring is disabled during a 1,024-bit ``MODEXP_PUB`` and aborted: one
+       ``ABORTED`` record, ``CONS`` past that index only, ``ENABLE`` clear
+       and the next descriptor unread until the ring is enabled again.
+   * - ``enable_race``
+     - 316
+     - A ``CTRL`` write that clears ``ENABLE`` is swept from 3 cycles before
+       to 8 cycles after the ``CONS`` update of the first of two jobs, and
+       written 0 to 6 cycles after a doorbell on an idle ring. Up to the
+       update cycle the ring is still busy with the first job, so the
+       second must not be fetched. Later the job is either fetched and
+       completes with its own record or waits unfetched, and it runs exactly
+       once after ``ENABLE`` is set again. Every offset must be hit. On this
+       build a write up to one cycle after the update stops the fetch, and
+       every write after a doorbell comes too late to stop it.
+   * - ``slot_meet``
+     - 314
+     - Two secure rings share a key slot. The second ring's job is posted
+       only once the first ring's job has been fetched, so it waits and is
+       decoded on the slot the first job left: ``ZEROIZE`` then
+       ``RSA_CRT_PRIV`` (``SLOT_EMPTY``), ``RSA_CRT_PRIV`` then ``ZEROIZE``,
+       ``KEY_LOAD`` then ``RSA_CRT_PRIV``, ``KEY_LOAD`` of an EXP key over
+       the RSA key then ``RSA_CRT_PRIV`` (``SLOT_MISMATCH``),
+       ``MODEXP_SEC`` then ``KEY_LOAD`` over its slot, a ``KEY_LOAD`` with
+       an early ``km_last`` then ``RSA_CRT_PRIV`` (``KEY_FORMAT``, then
+       ``SLOT_EMPTY``), and ``ZEROIZE`` with ``ALL`` then ``MODEXP_SEC`` on
+       another slot (``SLOT_EMPTY``). The second descriptor must be read
+       after the first record, and the vault must hold what the first job
+       left. Then an abort of an RSA-576 ``KEY_LOAD`` is swept from 260
+       cycles before to 2 cycles after the commit point of a reference
+       load. Two or more cycles before it the record must be ``ABORTED``
+       and the slot swept and empty, also when every key word had been
+       taken. From the commit cycle on the record must be ``OK`` with the
+       key in the vault. The sweep must see both, and an ``ABORTED`` load
+       after its last word.
+   * - ``qch_ring_stopped``
+     - 315
+     - In a granted Q_STOPPED with the clock running, a doorbell raises
+       ``qactive``, and an ``ABORT`` of its ring, which has no running job,
+       clears ``ENABLE``, keeps ``PROD`` and ``CONS`` and drops ``qactive``.
+       Another ring is set up again with a new size and given work. For 300
+       cycles there is no AXI request and no gated clock edge. After the
+       release only the enabled ring runs. In a second stop a W1C of
+       ``DONE`` drops ``irq``, and setting ``ENABLE`` on the aborted ring
+       raises ``qactive`` without a fetch. After the release its job runs
+       once and ends ``OK``.
+   * - ``qch_end_race``
+     - 317
+     - A Q-Channel request whose Q_REQUEST cycle is swept from 3 cycles
+       before to 3 cycles after the ``CONS`` update of a 64-bit job, with
+       no APB transfer between the doorbell and the answer. The job counts as open until that update,
+       so a request decided in or before its cycle must be denied and one
+       decided later must be accepted, with no AXI valid while
+       ``qacceptn`` is low. Q_REQUEST is taken as the cycle before the
+       answer, as in ``qch_request_race``, and every offset must be hit.
+
+Points where the note gives no outcome are not tested, because a test
+would have to choose one. We list them as gaps:
+
+* A ``CTRL`` write that sets ``ENABLE`` while an aborted job drains, before
+  its ``ABORTED`` record. The note says ``ENABLE`` is 0 "in every case",
+  but not whether the write survives the record. In one probe run on this
+  build, which is not in the list, it survived and the ring's next
+  descriptor ran after the record.
+* How soon ``trng_ready`` falls after an abort ends a TRNG wait. The note
+  bounds ``km_req`` by four cycles but gives no bound for the TRNG port, so
+  ``trng_wait`` checks ``trng_ready`` only after the ``ABORTED`` record.
+* The cycle in which a job starts computing, which decides the
+  ``ENTROPY_TIMEOUT`` value it uses. ``trng_wait`` writes the register
+  only during a wait, well after that cycle.
+* ``test_en`` high in Q_STOPPED, where the note stops every gated clock
+  and ``test_en`` holds every gate open.
+* Whether the record's AW waits for the write responses of an ``OK``
+  store. The job order puts the store first, and the note says that a
+  store with a bus error ends after every response. The ring-order
+  checker asserts inside the block that a RECORD command goes to a DMA
+  with nothing outstanding (``a_record_alone``), but no test checks the
+  order at the AXI port.
+* A ``KEY_LOAD`` or ``ZEROIZE`` aborted before its descriptor arrives,
+  which cannot know its slot, although the note says an aborted load is
+  swept and an aborted ``ZEROIZE`` finishes its sweep.
+
 Design review cases
 -------------------
 

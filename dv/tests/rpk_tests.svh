@@ -2942,6 +2942,422 @@ class rpk_tests extends rpk_fw;
     fw_finish("halt_race");
   endtask
 
+  // LOCKED WRITE AGAINST THE END OF A JOB
+  // A SIZE write that may be refused, with its access phase in `target`
+  task lock_write_at(longint unsigned target, logic [11:0] addr, logic [31:0] data,
+                     output longint unsigned access, output bit slverr);
+    @(posedge clk);
+    #(DriveSkew / 2);
+    while (cycle_now() + 1 < target) begin
+      @(posedge clk);
+      #(DriveSkew / 2);
+    end
+    apb_write(addr, data, 1, slverr);
+    access = race_last_write(addr);
+  endtask
+
+  // One job that ends on a ring whose locked fields are then free. With
+  // `halt` the record write gets SLVERR and halts the enabled ring, otherwise
+  // the ring is disabled once the descriptor has been read. A SIZE write
+  // with the other size can be aimed at `aim` cycles after the record's AW.
+  task lock_race_job(int ring, bit halt, bit size_write, longint unsigned aim,
+                     output longint unsigned record_aw, output longint unsigned response,
+                     output longint unsigned access, output bit slverr);
+    rpk_model_pkg::rpk_job job = test_small_job();
+    longint unsigned record = fw_cpl_base[ring] + 64'(16 * fw_prod[ring]);
+    longint unsigned doorbell, start;
+    int new_size = (fw_log2size[ring] == 3) ? 4 : 3;
+
+    test_wait_idle(TestJobTimeout);
+    fw_ring_enable(ring, 1);
+    fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3);
+    race_clear_logs("lock_race");
+    job.name = halt ? "lock_race_halt" : "lock_race_disabled";
+    if (halt) u_mem.add_error(record, record + 15, rpk_pkg::RespSlverr, 0, 1);
+    fw_post(ring, job);
+    job.doorbell_cycle = cycle_now();
+    race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+    if (!halt) begin
+      start = cycle_now();
+      while (u_mem.ar_log.size() == 0 && cycle_now() - start < 2_000) wait_cycles(1);
+      fw_ring_enable(ring, 0);
+    end
+    race_wait_aw(record, record_aw);
+    access = 0;
+    slverr = 1;
+    if (size_write)
+      lock_write_at(record_aw + aim, fw_ring_reg(ring, FwSize), 32'(new_size), access, slverr);
+    race_wait_inactive(ring);
+    wait_cycles(8);
+    response = race_record_b(ring, job.index);
+    if (halt) void'(fw_pending[ring].pop_front());
+    else fw_check_job(fw_pending[ring].pop_front(), cycle_now() - job.doorbell_cycle);
+    u_mem.clear_errors();
+  endtask
+
+  // The ring after a SIZE write that was refused or taken
+  task lock_check_ring(int ring, bit taken, int old_size, int cons, string where);
+    if (taken) begin
+      fw_read_expect(fw_ring_reg(ring, FwSize), 1, 0, 32'(old_size == 3 ? 4 : 3), 32'hf,
+                     {where, ": SIZE after the write was taken"});
+      fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'h0, 32'h3ff, {where, ": PROD"});
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'h0, 32'h3ff, {where, ": CONS"});
+      fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h4, 32'h5, {where,
+                     ": phase and ACTIVE"});
+      fw_log2size[ring] = (old_size == 3) ? 4 : 3;
+      fw_prod[ring] = 0;
+      fw_prod_phase[ring] = 1;
+      u_mem.fill(fw_cpl_base[ring], 16 << fw_log2size[ring], 8'h00);
+    end else begin
+      fw_read_expect(fw_ring_reg(ring, FwSize), 1, 0, 32'(old_size), 32'hf, {where,
+                     ": SIZE after the write was refused"});
+      fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'(fw_prod[ring]), 32'h3ff, {where,
+                     ": PROD"});
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'(cons), 32'h3ff, {where, ": CONS"});
+    end
+  endtask
+
+  task test_lock_race();
+    int ring = 1;
+    longint unsigned record_aw, response, access, aim, event_delay, rise;
+    bit slverr;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(ring, 3, 1);
+    race_monitor_start();
+
+    for (int halt = 0; halt < 2; halt++) begin
+      string name = halt ? "halted ring" : "disabled ring";
+      int seen[7];
+      int taken_at_event = 0;
+      int refused_at_event = 0;
+      seen = '{default: 0};
+
+      // Reference run, which leaves DONE or ERROR set for the calibration
+      lock_race_job(ring, halt, 0, 0, record_aw, response, access, slverr);
+      rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+      race_calibrate(ring);
+      race_irq_rises = {rise};
+      event_delay = race_event_cycle(response) - response;
+      aim = response + event_delay - record_aw;
+      $display("NOTE lock_race %s: record B %0d cycles after its AW, CONS update %0d cycles after B",
+               name, response - record_aw, event_delay);
+
+      // SIZE write from 3 cycles before to 3 cycles after the CONS update
+      for (int attempt = 0; attempt < 35; attempt++) begin
+        string where;
+        longint relative;
+        int old_size, cons;
+        int delta = attempt % 7 - 3;
+        if (attempt >= 7 && seen[delta+3] != 0) continue;
+        old_size = fw_log2size[ring];
+        lock_race_job(ring, halt, 1, aim + 64'(delta), record_aw, response, access, slverr);
+        cons = fw_prod[ring];
+        relative = longint'(access) - longint'(response + event_delay);
+        if (relative >= -3 && relative <= 3) seen[int'(relative)+3]++;
+        where = $sformatf("lock_race %s, SIZE write %0d cycles from the CONS update", name,
+                          relative);
+        $display("NOTE %s: PSLVERR %0d", where, slverr);
+
+        // The job is open until the edge that ends the cycle after its
+        // response, and a halted ring keeps ENABLE until that edge. In that
+        // cycle a disabled ring may refuse or take the write, as long as
+        // the outcome is whole.
+        if (relative < 0 || (relative == 0 && halt))
+          fw_check(slverr, {where, ": SIZE write taken while the job was open"});
+        else if (relative > 0) fw_check(!slverr, {where, ": SIZE write refused after the job"});
+        else if (slverr) refused_at_event++;
+        else taken_at_event++;
+        lock_check_ring(ring, !slverr, old_size, cons, where);
+        if (halt) begin
+          fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h1, {where,
+                         ": ENABLE after the halt"});
+          fw_read_expect(fw_ring_reg(ring, FwIrqStatus), 1, 0, 32'h2, 32'h3, {where,
+                         ": ERROR after the halt"});
+        end
+      end
+      for (int k = 0; k < 7; k++)
+      fw_check(seen[k] != 0, $sformatf(
+               "lock_race %s: no run placed the SIZE write %0d cycles from the CONS update", name,
+               k - 3));
+      if (!halt)
+        $display("NOTE lock_race %s: in the cycle of the CONS update %0d writes refused, %0d taken",
+                 name, refused_at_event, taken_at_event);
+    end
+
+    // The ring runs at its last size
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    test_wait_idle(TestJobTimeout);
+    fw_ring_enable(ring, 1);
+    fw_post(ring, test_small_job());
+    fw_run(ring, TestJobTimeout);
+    fw_finish("lock_race");
+  endtask
+
+  // ABORT AGAINST A BUS ERROR AND A DISABLED RING
+  // A MODMUL whose store gets SLVERR, with an optional abort aimed at `aim`
+  // cycles after the doorbell. Returns the first cycle of the record's
+  // AWVALID and the record's status.
+  task abort_meet_job(int ring, bit abort_write, longint unsigned aim,
+                      output longint unsigned doorbell, output longint unsigned aw_first,
+                      output longint unsigned abort_access, output logic [7:0] status);
+    rpk_model_pkg::rpk_job job = fw_job(8'(rpk_pkg::OP_MODMUL), 512);
+    longint unsigned desc_addr = fw_desc_base[ring] + 64'(64 * fw_prod[ring]);
+    longint unsigned record_addr = fw_cpl_base[ring] + 64'(16 * fw_prod[ring]);
+    longint unsigned ar_first;
+    rpk_model_pkg::byte_q_t bytes;
+    rpk_model_pkg::byte_q_t n, a, b;
+    bit done;
+
+    // Fixed offsets keep the beat count, and so the commit point, the same
+    fw_random_modulus(512, n);
+    fw_random_below(n, 64, a);
+    fw_random_below(n, 64, b);
+    fw_place(job, a, b, n, 64);
+
+    test_wait_idle(TestJobTimeout);
+    race_clear_logs("abort_meet");
+    job.name = "abort_meet_store_error";
+    job.bus_error = 1;
+    job.bus_write = 1;
+    job.bus_resp = rpk_pkg::RespSlverr;
+    u_mem.add_error(job.desc.addr_out + 64'(job.desc.len_out / 2),
+                    job.desc.addr_out + 64'(job.desc.len_out / 2), rpk_pkg::RespSlverr, 0, 1);
+    fw_post(ring, job);
+    job.doorbell_cycle = cycle_now();
+    abort_access = 0;
+    fork
+      cycles_watch(desc_addr, record_addr, ar_first, aw_first);
+      begin
+        race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+        if (abort_write)
+          race_write_at(doorbell + aim, fw_ring_reg(ring, FwAbort), 32'h1, abort_access);
+      end
+    join
+    fw_wait_ring(ring, TestJobTimeout, done);
+    u_mem.clear_errors();
+    fw_mem_read(record_addr, 16, bytes);
+    status = rpk_model_pkg::record_from_bytes(bytes).status;
+
+    // An ABORTED record carries no bus error fields
+    if (abort_write && status == 8'(rpk_pkg::ST_ABORTED)) begin
+      race_expect_aborted(job);
+      job.bus_error = 0;
+    end
+    if (done) fw_check_ring(ring);
+    else fw_pending[ring].delete();
+  endtask
+
+  task test_abort_meet();
+    int ring = 0;
+    longint unsigned doorbell, aw_first, abort_access, commit;
+    logic [7:0] status;
+    int outcomes[2] = '{0, 0};
+    int offsets[$] = '{-60, -40, -30, -24, -20, -16, -12, -10, -8, -7, -6, -5, -4, -3, -2, -1, 0,
+                       1, 2, 3};
+    rpk_model_pkg::rpk_job job, next;
+    logic [31:0] value;
+    bit done;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(ring, 4, 1);
+    race_monitor_start();
+
+    // Reference run: the record AWVALID of an unaborted job
+    abort_meet_job(ring, 0, 0, doorbell, aw_first, abort_access, status);
+    commit = aw_first - doorbell;
+    fw_check(status == 8'(rpk_pkg::ST_BUS_ERROR), $sformatf(
+             "abort_meet reference: status %s, expected BUS_ERROR", rpk_model_pkg::status_name(
+             status)));
+    $display("NOTE abort_meet: record AWVALID %0d cycles after the doorbell", commit);
+
+    // The abort swept across the error's drain and the commit point
+    foreach (offsets[i]) begin
+      longint relative;
+      string where;
+      abort_meet_job(ring, 1, commit + 64'(offsets[i]), doorbell, aw_first, abort_access, status);
+      relative = longint'(abort_access) - longint'(doorbell + commit);
+      where = $sformatf("abort_meet: abort %0d cycles from the commit point", relative);
+      $display("NOTE %s: %s, record AWVALID %0d cycles after the doorbell", where,
+               rpk_model_pkg::status_name(status), aw_first - doorbell);
+      fw_check(relative == offsets[i], {where, ": abort not placed where aimed"});
+      if (relative <= -2)
+        fw_check(status == 8'(rpk_pkg::ST_ABORTED), {where, ": record is not ABORTED"});
+      else if (relative >= 0)
+        fw_check(status == 8'(rpk_pkg::ST_BUS_ERROR) && aw_first == doorbell + commit, {
+                 where, ": record is not the job's own BUS_ERROR at the commit point"});
+      else
+        fw_check(status inside {8'(rpk_pkg::ST_ABORTED), 8'(rpk_pkg::ST_BUS_ERROR)}, {
+                 where, ": record is neither ABORTED nor BUS_ERROR"});
+      if (status == 8'(rpk_pkg::ST_ABORTED)) outcomes[0]++;
+      if (status == 8'(rpk_pkg::ST_BUS_ERROR)) outcomes[1]++;
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h1, {where, ": ENABLE"});
+      fw_ring_enable(ring, 1);
+    end
+    fw_check(outcomes[0] > 0 && outcomes[1] > 0, $sformatf(
+             "abort_meet: %0d ABORTED and %0d BUS_ERROR records, the sweep must see both",
+             outcomes[0], outcomes[1]));
+
+    // Abort of a ring that was disabled during its job
+    test_wait_idle(TestJobTimeout);
+    race_clear_logs("abort_meet");
+    job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 1024, 64, 1);
+    job.name = "abort_meet_disabled";
+    fw_post(ring, job);
+    race_expect_aborted(job);
+    next = test_small_job();
+    fw_post(ring, next);
+    fw_doorbell(ring);
+    while (u_mem.ar_log.size() < 3 && cycle_now() - job.doorbell_cycle < TestSweepTimeout)
+      wait_cycles(1);
+    fw_ring_enable(ring, 0);
+    fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h1, 32'h1,
+                   "abort_meet: ACTIVE after the disable");
+    fw_write(fw_ring_reg(ring, FwAbort), 32'h1);
+    race_wait_inactive(ring);
+    wait_cycles(200);
+    fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'(next.index), 32'h3ff,
+                   "abort_meet: CONS after the abort of the disabled ring");
+    fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h1,
+                   "abort_meet: ENABLE after the abort of the disabled ring");
+    fw_check(fw_reads_in(fw_desc_base[ring] + 64'(64 * next.index), 64) == 0,
+             "abort_meet: the next descriptor was fetched while disabled");
+    fw_check_job(fw_pending[ring].pop_front(), cycle_now() - job.doorbell_cycle);
+    fw_ring_enable(ring, 1);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    if (done) fw_check_ring(ring);
+    race_once(ring, next.index, "abort_meet after the re-enable");
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("abort_meet");
+  endtask
+
+  // ENABLE CLEARED AGAINST THE NEXT FETCH
+  // The ring's next job is either fetched and runs to completion with its
+  // own record, or waits unfetched until ENABLE is set again. Returns 1
+  // when the job was fetched before the re-enable.
+  task enable_race_settle(int ring, rpk_model_pkg::rpk_job job, string where, output bit fetched);
+    longint unsigned desc_addr = fw_desc_base[ring] + 64'(64 * job.index);
+    logic [31:0] value;
+    bit done;
+
+    race_wait_inactive(ring);
+    wait_cycles(200);
+    fetched = fw_reads_in(desc_addr, 64) != 0;
+    fw_read(fw_ring_reg(ring, FwCons), value);
+    fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h1, {where, ": ENABLE"});
+    if (fetched)
+      fw_check(int'(value[9:0]) == (job.index + 1) % fw_ring_entries(ring), $sformatf(
+               "%s: job fetched but CONS %0d, expected %0d", where, value[9:0], job.index + 1));
+    else
+      fw_check(int'(value[9:0]) == job.index, $sformatf(
+               "%s: job not fetched but CONS %0d, expected %0d", where, value[9:0], job.index));
+    fw_ring_enable(ring, 1);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    test_wait_idle(TestJobTimeout);
+    race_once(ring, job.index, where);
+    if (done) fw_check_ring(ring);
+    else fw_pending[ring].delete();
+  endtask
+
+  task test_enable_race();
+    int ring = 2;
+    longint unsigned doorbell, record_aw, response, access, aim;
+    rpk_model_pkg::rpk_job first, second;
+    int outcomes[2] = '{0, 0};
+    int seen[12];
+    bit fetched, done;
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(ring, 3, 0);
+    race_monitor_start();
+
+    // Reference run: the CONS update of a job, found from irq
+    race_clear_logs("enable_race");
+    first = test_small_job();
+    fw_post(ring, first);
+    first.doorbell_cycle = cycle_now();
+    race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+    race_wait_aw(fw_cpl_base[ring] + 64'(16 * first.index), record_aw);
+    fw_wait_ring(ring, TestJobTimeout, done);
+    response = race_record_b(ring, first.index);
+    wait_cycles(8);
+    begin
+      longint unsigned rise;
+      rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+      race_calibrate(ring);
+      race_irq_rises = {rise};
+    end
+    aim = race_event_cycle(response) - record_aw;
+    if (done) fw_check_ring(ring);
+
+    // A CTRL write clearing ENABLE from 3 cycles before to 8 cycles after
+    // the CONS update of the first of two jobs. Up to that update the ring
+    // is still busy with the first job, so the second must not be fetched.
+    seen = '{default: 0};
+    for (int attempt = 0; attempt < 48; attempt++) begin
+      string where;
+      longint relative;
+      int delta = attempt % 12 - 3;
+      if (attempt >= 12 && seen[delta+3] != 0) continue;
+      test_wait_idle(TestJobTimeout);
+      fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3, 0);
+      race_clear_logs("enable_race");
+      first  = test_small_job();
+      second = test_small_job();
+      fw_post(ring, first);
+      fw_post(ring, second);
+      first.doorbell_cycle  = cycle_now();
+      second.doorbell_cycle = first.doorbell_cycle;
+      race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+      race_wait_aw(fw_cpl_base[ring] + 64'(16 * first.index), record_aw);
+      race_write_at(record_aw + aim + 64'(delta), fw_ring_reg(ring, FwCtrl), 32'h0, access);
+      race_wait_inactive(ring);
+      wait_cycles(8);
+      response = race_record_b(ring, first.index);
+      relative = longint'(access) - longint'(race_event_cycle(response));
+      if (relative >= -3 && relative <= 8) seen[int'(relative)+3]++;
+      where = $sformatf("enable_race: ENABLE cleared %0d cycles from the CONS update", relative);
+      fw_check_job(fw_pending[ring].pop_front(), cycle_now() - first.doorbell_cycle);
+      enable_race_settle(ring, second, where, fetched);
+      $display("NOTE %s: next job fetched %0d", where, fetched);
+      if (relative <= 0) fw_check(!fetched, {where, ": next job fetched from a disabled ring"});
+      outcomes[fetched]++;
+    end
+    for (int k = 0; k < 12; k++)
+    fw_check(seen[k] != 0, $sformatf(
+             "enable_race: no run placed the ENABLE write %0d cycles from the CONS update", k - 3));
+
+    // A CTRL write clearing ENABLE 0 to 6 cycles after a doorbell on an idle ring
+    for (int gap = 0; gap <= 6; gap++) begin
+      string where = $sformatf("enable_race: ENABLE cleared %0d cycles after the doorbell", gap);
+      test_wait_idle(TestJobTimeout);
+      race_clear_logs("enable_race");
+      first = test_small_job();
+      fw_post(ring, first);
+      @(posedge clk);
+      #(DriveSkew / 2);
+      first.doorbell_cycle = cycle_now();
+      race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+      if (gap > 0) wait_cycles(gap);
+      race_write_now(fw_ring_reg(ring, FwCtrl), 32'h0, access);
+      enable_race_settle(ring, first, where, fetched);
+      $display("NOTE %s (access phase %0d cycles after the doorbell's): job fetched %0d", where,
+               access - doorbell, fetched);
+      outcomes[fetched]++;
+    end
+    $display("NOTE enable_race: %0d jobs waited and %0d were fetched", outcomes[0], outcomes[1]);
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("enable_race");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -2969,6 +3385,9 @@ task automatic run_test(input string name);
     "reg_fields": tests.test_reg_fields();
     "record_cycles": tests.test_record_cycles();
     "halt_race": tests.test_halt_race();
+    "lock_race": tests.test_lock_race();
+    "abort_meet": tests.test_abort_meet();
+    "enable_race": tests.test_enable_race();
     default: begin
       bit found;
       run_test_keys(name, found);

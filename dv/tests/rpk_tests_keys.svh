@@ -1182,6 +1182,248 @@ class rpk_tests_keys extends rpk_tests;
     fw_finish("vault_read_data");
   endtask
 
+  // ONE SLOT, TWO RINGS
+  // Posts a KEY_LOAD with its stream on the key port and no doorbell. With
+  // km_last before the last word the load ends in KEY_FORMAT.
+  function rpk_model_pkg::rpk_job meet_post_load(int ring, int slot, rpk_key key, int last_at,
+                                                 bit may_abort);
+    rpk_model_pkg::rpk_job job = new();
+    rpk_model_pkg::rpk_prediction x;
+    bit [63:0] words[$];
+    bit early;
+
+    key_stream(key, words);
+    early = last_at >= 0 && last_at < words.size() - 1;
+    job.name = $sformatf("meet_load_%s_slot%0d", key.name, slot);
+    if (early) job.name = {job.name, "_short"};
+    job.desc = key_load_desc(slot, key);
+    job.secure = fw_secure[ring];
+    job.may_abort = may_abort;
+    x = key_predict(job);
+    if (x.status == 8'(rpk_pkg::ST_OK) && (early || !key_format_good(key)))
+      x.status = 8'(rpk_pkg::ST_KEY_FORMAT);
+
+    u_km.clear_log();
+    u_km.set_rate(100);
+    u_km.load_stream(words, last_at);
+    key_taken_now = 0;
+    key_take_limit = early ? last_at + 1 : words.size();
+    key_load_open = 1;
+    key_post_predicted(ring, job, x);
+    return job;
+  endfunction
+
+  function rpk_model_pkg::rpk_job meet_post_zeroize(int ring, int slot, bit all);
+    rpk_model_pkg::rpk_job job = fw_job(8'(rpk_pkg::OP_ZEROIZE), 0, 0);
+    job.name = all ? "meet_zeroize_all" : $sformatf("meet_zeroize_slot%0d", slot);
+    job.desc.slot = 3'(slot);
+    job.desc.flags[rpk_pkg::FlagAll] = all;
+    key_post(ring, job);
+    return job;
+  endfunction
+
+  // Cycle of the first AR or AW at `addr` in the memory log, 0 when none
+  function longint unsigned meet_logged(bit write, longint unsigned addr);
+    if (write) begin
+      foreach (u_mem.aw_log[i]) if (u_mem.aw_log[i].addr == addr) return u_mem.aw_log[i].cycle;
+    end else begin
+      foreach (u_mem.ar_log[i]) if (u_mem.ar_log[i].addr == addr) return u_mem.ar_log[i].cycle;
+    end
+    return 0;
+  endfunction
+
+  // The doorbell of `second`, on another ring, follows the fetch of `first`,
+  // so `second` waits and is decoded on the slots that `first` left.
+  // `effect` applies the first job's outcome to the shadow before a slot job
+  // in `second` is posted and predicted.
+  task meet_pair(rpk_model_pkg::rpk_job first, rpk_model_pkg::rpk_job second, int second_ring,
+                 bit second_posted, string effect, int slot, rpk_key key);
+    longint unsigned start = cycle_now();
+    longint unsigned first_record, second_fetch;
+    bit done;
+
+    fw_doorbell(first.ring);
+    while (meet_logged(0, fw_desc_base[first.ring] + 64'(64 * first.index)) == 0 &&
+           cycle_now() - start < TestSweepTimeout)
+      wait_cycles(1);
+    case (effect)
+      "zeroize_one": key_slot[slot] = null;
+      "zeroize_all": foreach (key_slot[k]) key_slot[k] = null;
+      "load": key_slot[slot] = key.copy();
+      "load_failed": key_slot[slot] = null;
+      default: ;
+    endcase
+    if (!second_posted) key_post(second_ring, second);
+    fw_doorbell(second.ring);
+
+    fw_wait_ring(first.ring, KeysJobTimeout, done);
+    if (done) fw_check_ring(first.ring);
+    fw_wait_ring(second.ring, KeysJobTimeout, done);
+    if (done) fw_check_ring(second.ring);
+    key_load_open = 0;
+
+    first_record = meet_logged(1, fw_cpl_base[first.ring] + 64'(16 * first.index));
+    second_fetch = meet_logged(0, fw_desc_base[second.ring] + 64'(64 * second.index));
+    fw_check(first_record != 0 && second_fetch > first_record, $sformatf(
+             "slot_meet %s then %s: second descriptor read in cycle %0d, first record in cycle %0d",
+             first.name, second.name, second_fetch, first_record));
+    $display("NOTE slot_meet: %s on ring %0d, then %s on ring %0d fetched %0d cycles after the first record",
+             first.name, first.ring, second.name, second.ring, second_fetch - first_record);
+  endtask
+
+  // ABORT AGAINST THE END OF A KEY_LOAD
+  // Aimed at `aim` cycles after the doorbell. Returns the first cycle of the
+  // record's AWVALID, the words the key port had taken when the abort
+  // write returned and the record status.
+  task meet_load_abort(int ring, int slot, rpk_key key, bit abort_write, longint unsigned aim,
+                       output longint unsigned doorbell, output longint unsigned aw_first,
+                       output longint unsigned abort_access, output int taken,
+                       output logic [7:0] status);
+    rpk_model_pkg::rpk_job job;
+    longint unsigned desc_addr = fw_desc_base[ring] + 64'(64 * fw_prod[ring]);
+    longint unsigned record_addr = fw_cpl_base[ring] + 64'(16 * fw_prod[ring]);
+    longint unsigned ar_first;
+    bit [63:0] none[$];
+    bit done;
+
+    test_wait_idle(KeysJobTimeout);
+    race_clear_logs("slot_meet");
+    job = meet_post_load(ring, slot, key, key_stream_length(key) - 1, abort_write);
+    job.doorbell_cycle = cycle_now();
+    abort_access = 0;
+    taken = 0;
+    fork
+      cycles_watch(desc_addr, record_addr, ar_first, aw_first);
+      begin
+        race_write_now(fw_ring_reg(ring, FwProd), 32'(fw_prod[ring]), doorbell);
+        if (abort_write) begin
+          race_write_at(doorbell + aim, fw_ring_reg(ring, FwAbort), 32'h1, abort_access);
+          taken = u_km.words_taken.size();
+        end
+      end
+    join
+    fw_wait_ring(ring, KeysLoadTimeout, done);
+    key_load_open = 0;
+    if (done) fw_check_ring(ring);
+    else fw_pending[ring].delete();
+    status = key_record(job).status;
+    u_km.load_stream(none, -1);
+    if (status == 8'(rpk_pkg::ST_OK)) begin
+      key_slot[slot] = key.copy();
+      key_check_vault(slot, key, job.name);
+    end else begin
+      key_slot[slot] = null;
+      key_check_swept(slot, job.name);
+    end
+    if (abort_write) fw_ring_enable(ring, 1);
+  endtask
+
+  task test_slot_meet();
+    rpk_key rsa_keys[$], exp_keys[$];
+    rpk_key rsa, exp_key, other;
+    rpk_model_pkg::rpk_job first, second;
+    logic [7:0] status;
+    logic [7:0] flags;
+    longint unsigned doorbell, aw_first, abort_access, commit;
+    int taken, stream_words;
+    int outcomes[2] = '{0, 0};
+    int late_aborts = 0;
+    int offsets[$] = '{-260, -240, -220, -200, -150, -120, -90, -60, -30, -20, -14, -12, -10, -8,
+                       -7, -6, -5, -4, -3, -2, -1, 0, 1, 2};
+    int slot = 3;
+
+    keys_read("keys_rsa.txt", rsa_keys);
+    keys_read("keys_exp.txt", exp_keys);
+    rsa = keys_find(rsa_keys, "rsa576_0");
+    exp_key = keys_find(exp_keys, "exp128_0");
+    other = keys_find(exp_keys, "prime128");
+    key_setup();
+    fw_ring_setup(2, 4, 1);
+    u_mem.set_fixed_latency(4);
+    flags = '0;
+    flags[rpk_pkg::FlagBlind] = 1;
+    flags[rpk_pkg::FlagVerify] = 1;
+
+    // ZEROIZE, then a job on the slot from another ring
+    key_load(0, slot, rsa, status);
+    first = meet_post_zeroize(0, slot, 0);
+    meet_pair(first, key_random_job(slot, rsa, flags), 2, 0, "zeroize_one", slot, rsa);
+    key_check_swept(slot, "slot_meet ZEROIZE then RSA_CRT_PRIV");
+
+    // A job on the slot, then ZEROIZE from another ring
+    key_load(0, slot, rsa, status);
+    first = key_random_job(slot, rsa, flags);
+    key_post(2, first);
+    second = meet_post_zeroize(0, slot, 0);
+    meet_pair(first, second, 0, 1, "none", slot, rsa);
+    key_slot[slot] = null;
+    key_check_swept(slot, "slot_meet RSA_CRT_PRIV then ZEROIZE");
+
+    // KEY_LOAD into the empty slot, then a job on it
+    first = meet_post_load(0, slot, rsa, key_stream_length(rsa) - 1, 0);
+    meet_pair(first, key_random_job(slot, rsa, flags), 2, 0, "load", slot, rsa);
+    key_check_vault(slot, rsa, "slot_meet KEY_LOAD then RSA_CRT_PRIV");
+
+    // KEY_LOAD of an EXP key over the RSA key, then an RSA job on it
+    first = meet_post_load(0, slot, exp_key, key_stream_length(exp_key) - 1, 0);
+    meet_pair(first, key_random_job(slot, rsa, 8'h00), 2, 0, "load", slot, exp_key);
+    key_check_vault(slot, exp_key, "slot_meet KEY_LOAD of an EXP key then RSA_CRT_PRIV");
+
+    // A job on the EXP slot, then a KEY_LOAD over it from another ring
+    first = key_random_job(slot, exp_key, 8'h00);
+    key_post(2, first);
+    second = meet_post_load(0, slot, rsa, key_stream_length(rsa) - 1, 0);
+    meet_pair(first, second, 0, 1, "none", slot, rsa);
+    key_slot[slot] = rsa.copy();
+    key_check_vault(slot, rsa, "slot_meet MODEXP_SEC then KEY_LOAD");
+
+    // A failed KEY_LOAD over the full slot, then a job on it
+    first = meet_post_load(0, slot, exp_key, 1, 0);
+    meet_pair(first, key_random_job(slot, rsa, 8'h00), 2, 0, "load_failed", slot, exp_key);
+    key_check_swept(slot, "slot_meet failed KEY_LOAD then RSA_CRT_PRIV");
+
+    // ZEROIZE with ALL, then a job on another slot
+    key_load(0, 5, other, status);
+    first = meet_post_zeroize(2, 0, 1);
+    meet_pair(first, key_random_job(5, other, 8'h00), 0, 0, "zeroize_all", 5, other);
+    key_check_swept(5, "slot_meet ZEROIZE ALL then MODEXP_SEC");
+
+    // Abort swept across the end of a KEY_LOAD: before the commit point the
+    // slot must end empty and swept even when every word has been taken
+    race_monitor_start();
+    stream_words = key_stream_length(rsa);
+    meet_load_abort(0, slot, rsa, 0, 0, doorbell, aw_first, abort_access, taken, status);
+    commit = aw_first - doorbell;
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf(
+             "slot_meet KEY_LOAD reference: status %s", rpk_model_pkg::status_name(status)));
+    $display("NOTE slot_meet: KEY_LOAD record AWVALID %0d cycles after the doorbell", commit);
+    foreach (offsets[i]) begin
+      longint relative;
+      string where;
+      meet_load_abort(0, slot, rsa, 1, commit + 64'(offsets[i]), doorbell, aw_first,
+                      abort_access, taken, status);
+      relative = longint'(abort_access) - longint'(doorbell + commit);
+      where = $sformatf("slot_meet: abort %0d cycles from the KEY_LOAD commit point", relative);
+      $display("NOTE %s: %s, %0d of %0d words taken at the abort", where,
+               rpk_model_pkg::status_name(status), taken, stream_words);
+      fw_check(relative == offsets[i], {where, ": abort not placed where aimed"});
+      if (relative <= -2)
+        fw_check(status == 8'(rpk_pkg::ST_ABORTED), {where, ": record is not ABORTED"});
+      else if (relative >= 0) fw_check(status == 8'(rpk_pkg::ST_OK), {where, ": record is not OK"});
+      if (status == 8'(rpk_pkg::ST_ABORTED)) outcomes[0]++;
+      if (status == 8'(rpk_pkg::ST_OK)) outcomes[1]++;
+      if (status == 8'(rpk_pkg::ST_ABORTED) && taken == stream_words) late_aborts++;
+    end
+    race_monitor_on = 0;
+    fw_check(outcomes[0] > 0 && outcomes[1] > 0 && late_aborts > 0, $sformatf(
+             "slot_meet: %0d ABORTED (%0d after the last word) and %0d OK loads, the sweep must see each",
+             outcomes[0], late_aborts, outcomes[1]));
+    if (key_slot[slot] == null) key_use_empty(0, slot, rsa.bits);
+    else key_use(0, slot);
+    u_mem.set_latency(1, 16);
+    fw_finish("slot_meet");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -1198,6 +1440,7 @@ task automatic run_test_keys(input string name, output bit found);
     "zeroize": tests.test_zeroize();
     "key_scoreboard": tests.test_key_scoreboard();
     "vault_read_data": tests.test_vault_read_data();
+    "slot_meet": tests.test_slot_meet();
     default: found = 0;
   endcase
 endtask

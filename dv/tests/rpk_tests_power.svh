@@ -1282,6 +1282,193 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_finish("qch_request_race");
   endtask
 
+  // RING REGISTERS IN Q_STOPPED
+  // Samples qactive after the APB transfer and the register it moved
+  task power_expect_qactive(bit expected, string where);
+    wait_cycles(4);
+    fw_check(qactive == expected, $sformatf("%s: qactive %0d, expected %0d", where, qactive,
+                                            expected));
+  endtask
+
+  task test_qch_ring_stopped();
+    rpk_model_pkg::rpk_job job, other;
+    longint unsigned edges[rpk_pkg::NumGates];
+    string moved;
+    bit done;
+
+    test_start();
+    fw_ring_setup(0, 3, 1);
+    fw_ring_setup(1, 3, 0);
+    wait_cycles(64);
+    fw_clear_logs("qch_ring_stopped");
+    power_request(1, "qch_ring_stopped idle");
+    wait_cycles(PowerGateSettle);
+    power_gate_snapshot(edges);
+
+    // A doorbell and then an abort of its ring, which has no running job
+    job = test_small_job(200);
+    job.name = "qch_ring_stopped_aborted_ring";
+    fw_post(0, job);
+    fw_doorbell(0);
+    power_expect_qactive(1, "qch_ring_stopped doorbell");
+    fw_write(fw_ring_reg(0, FwAbort), 32'h1);
+    power_expect_qactive(0, "qch_ring_stopped abort of the only ring with work");
+    fw_read_expect(fw_ring_reg(0, FwCtrl), 1, 0, 32'h2, 32'h3,
+                   "qch_ring_stopped: CTRL after the abort");
+    fw_read_expect(fw_ring_reg(0, FwProd), 1, 0, 32'(fw_prod[0]), 32'h3ff,
+                   "qch_ring_stopped: PROD after the abort");
+    fw_read_expect(fw_ring_reg(0, FwCons), 1, 0, 32'(job.index), 32'h3ff,
+                   "qch_ring_stopped: CONS after the abort");
+    fw_read_expect(fw_ring_reg(0, FwRingStatus), 1, 0, 32'h0, 32'h1,
+                   "qch_ring_stopped: ACTIVE after the abort");
+
+    // Ring 1 set up again with a new size, and given work
+    fw_ring_setup(1, 4, 0);
+    other = test_small_job(64);
+    other.name = "qch_ring_stopped_new_size";
+    fw_post(1, other);
+    fw_doorbell(1);
+    power_expect_qactive(1, "qch_ring_stopped doorbell on the new ring");
+    wait_cycles(PowerStopCycles);
+    fw_check(!qacceptn && !qdeny, "qch_ring_stopped: left Q_STOPPED with qreqn low");
+    fw_check(u_mem.ar_log.size() == 0 && u_mem.aw_log.size() == 0, $sformatf(
+             "qch_ring_stopped: %0d reads and %0d writes issued in Q_STOPPED", u_mem.ar_log.size(),
+             u_mem.aw_log.size()));
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"qch_ring_stopped: gated clocks ran in Q_STOPPED:", moved});
+
+    // After the release only the enabled ring runs
+    power_release("qch_ring_stopped first stop");
+    fw_wait_ring(1, TestJobTimeout, done);
+    if (done) fw_check_ring(1);
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(200);
+    fw_check(fw_reads_in(fw_desc_base[0] + 64'(64 * job.index), 64) == 0,
+             "qch_ring_stopped: the aborted ring's descriptor was fetched while it was disabled");
+    fw_read_expect(fw_ring_reg(1, FwIrqStatus), 0, 0, 32'h1, 32'h3,
+                   "qch_ring_stopped: DONE of the new ring");
+
+    // A second stop: W1C of DONE and ENABLE of the aborted ring
+    wait_cycles(64);
+    power_request(1, "qch_ring_stopped second stop");
+    fw_check(irq_w, "qch_ring_stopped: irq low with DONE set and enabled");
+    fw_write(fw_ring_reg(1, FwIrqStatus), 32'h1, 0);
+    wait_cycles(4);
+    fw_check(!irq_w, "qch_ring_stopped: irq high after the W1C in Q_STOPPED");
+    fw_read_expect(fw_ring_reg(1, FwIrqStatus), 0, 0, 32'h0, 32'h3,
+                   "qch_ring_stopped: IRQ_STATUS after the W1C in Q_STOPPED");
+    fw_ring_enable(0, 1);
+    power_expect_qactive(1, "qch_ring_stopped ENABLE of a ring with work");
+    wait_cycles(100);
+    fw_check(fw_reads_in(fw_desc_base[0] + 64'(64 * job.index), 64) == 0,
+             "qch_ring_stopped: a descriptor was fetched in Q_STOPPED");
+    power_release("qch_ring_stopped second stop");
+    fw_wait_ring(0, TestJobTimeout, done);
+    if (done) fw_check_ring(0);
+    test_wait_idle(TestJobTimeout);
+    race_once(0, job.index, "qch_ring_stopped");
+    race_once(1, other.index, "qch_ring_stopped");
+    fw_finish("qch_ring_stopped");
+  endtask
+
+  // REQUEST AGAINST THE END OF A JOB
+  // The Q_REQUEST cycle is aimed at `aim` cycles after the doorbell's access
+  // phase, with no APB transfer in between. Returns the doorbell's cycle, the
+  // Q_REQUEST cycle, the record's write response and the answer.
+  task power_end_point(longint unsigned aim, output longint unsigned doorbell,
+                       output longint unsigned q, output longint unsigned response,
+                       output bit accepted);
+    rpk_model_pkg::rpk_job job;
+    longint unsigned request, answer;
+    int stray;
+    bit done;
+
+    test_wait_idle(TestJobTimeout);
+    fw_write(fw_ring_reg(0, FwIrqStatus), 32'h3);
+    wait_cycles(40);
+    race_clear_logs("qch_end_race");
+    job = test_small_job(64);
+    job.name = "qch_end_race";
+    fw_post(0, job);
+    job.doorbell_cycle = cycle_now();
+    power_log.delete();
+    race_write_now(fw_ring_reg(0, FwProd), 32'(fw_prod[0]), doorbell);
+    request = doorbell + aim - PowerRequestDelay;
+    power_wait_cycle(request);
+    drive_slot();
+    u_qch.request_now(accepted);
+    answer = power_answer_cycle(request);
+    q = answer - 1;
+    fw_check(answer != 0 && q == request + PowerRequestDelay, $sformatf(
+             "qch_end_race: answer in cycle %0d, qreqn low from cycle %0d", answer, request));
+    if (accepted) begin
+      wait_cycles(32);
+      stray = 0;
+      foreach (power_log[i]) if (power_log[i].axi_valid && !power_log[i].qacceptn) stray++;
+      fw_check(stray == 0, $sformatf("qch_end_race: AXI valid in %0d cycles with qacceptn low",
+                                     stray));
+    end
+    power_release("qch_end_race");
+    fw_wait_ring(0, TestJobTimeout, done);
+    wait_cycles(8);
+    response = race_record_b(0, job.index);
+    if (done) fw_check_ring(0);
+    else fw_pending[0].delete();
+  endtask
+
+  task test_qch_end_race();
+    longint unsigned doorbell, q, response, aim, rise;
+    bit accepted;
+    int seen[7];
+    int answers[2] = '{0, 0};
+
+    test_start();
+    race_monitor_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(0, 4, 1);
+    power_log_on = 1;
+    fork
+      power_log_ports();
+    join_none
+
+    // Reference: a request long after the job, then the CONS update from irq
+    power_end_point(4_000, doorbell, q, response, accepted);
+    rise = race_irq_rises.size() != 0 ? race_irq_rises[0] : 0;
+    race_calibrate(0);
+    race_irq_rises = {rise};
+    aim = race_event_cycle(response) - doorbell;
+    fw_check(accepted && q > response, "qch_end_race: request after the job denied");
+    $display("NOTE qch_end_race: CONS update %0d cycles after the doorbell", aim);
+
+    // Q_REQUEST from 3 cycles before to 3 cycles after the CONS update. Up to
+    // that cycle the job is open and the block must deny, and from the next
+    // it is quiet and must accept.
+    seen = '{default: 0};
+    for (int attempt = 0; attempt < 35; attempt++) begin
+      string where;
+      longint relative;
+      int delta = attempt % 7 - 3;
+      if (attempt >= 7 && seen[delta+3] != 0) continue;
+      power_end_point(aim + 64'(delta), doorbell, q, response, accepted);
+      relative = longint'(q) - longint'(race_event_cycle(response));
+      if (relative >= -3 && relative <= 3) seen[int'(relative)+3]++;
+      answers[accepted]++;
+      where = $sformatf("qch_end_race: Q_REQUEST %0d cycles from the CONS update", relative);
+      $display("NOTE %s: accepted %0d", where, accepted);
+      if (relative <= 0) fw_check(!accepted, {where, ": request accepted with the job open"});
+      else fw_check(accepted, {where, ": request denied with no job open"});
+    end
+    for (int k = 0; k < 7; k++)
+    fw_check(seen[k] != 0, $sformatf(
+             "qch_end_race: no run placed Q_REQUEST %0d cycles from the CONS update", k - 3));
+    $display("NOTE qch_end_race: %0d denials and %0d accepts", answers[0], answers[1]);
+
+    power_log_on = 0;
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("qch_end_race");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -1300,6 +1487,8 @@ task automatic run_test_power(input string name, output bit found);
     "qch_doorbell": tests.test_qch_doorbell();
     "qch_clock_stop": tests.test_qch_clock_stop();
     "qch_request_race": tests.test_qch_request_race();
+    "qch_ring_stopped": tests.test_qch_ring_stopped();
+    "qch_end_race": tests.test_qch_end_race();
     default: found = 0;
   endcase
 endtask
