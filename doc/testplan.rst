@@ -1826,8 +1826,9 @@ record, or it waits unfetched with ``CONS`` unchanged.
    * - ``qch_end_race``
      - 317
      - A Q-Channel request whose Q_REQUEST cycle is swept from 3 cycles
-       before to 3 cycles after the ``CONS`` update of a 64-bit job, with
-       no APB transfer between the doorbell and the answer. The job counts as open until that update,
+       before to 3 cycles after the ``CONS`` update of a 64-bit job with
+       fixed operand offsets, aimed from the doorbell, with no APB transfer
+       between the doorbell and the answer. The job counts as open until that update,
        so a request decided in or before its cycle must be denied and one
        decided later must be accepted, with no AXI valid while
        ``qacceptn`` is low. Q_REQUEST is taken as the cycle before the

@@ -1387,7 +1387,9 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_write(fw_ring_reg(0, FwIrqStatus), 32'h3);
     wait_cycles(40);
     race_clear_logs("qch_end_race");
-    job = test_small_job(64);
+
+    // Fixed offsets keep the job's length, which the aim is taken from
+    job = test_dma_job(64, 8, 8, 8, 8, 0);
     job.name = "qch_end_race";
     fw_post(0, job);
     job.doorbell_cycle = cycle_now();
