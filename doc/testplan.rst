@@ -1743,8 +1743,8 @@ in the same cycle, or where one arrives while the other is still open.
 the order is free. Most points are checked by the race tests above
 (``irq_race``, ``doorbell_race``, ``halt_race``, ``qch_request_race``),
 by ``abort`` and ``clear_abort`` and by the cover monitor's abort rule.
-The tests below cover the rest. They aim each request from a reference
-run at a fixed 4-cycle memory, and where the note allows two outcomes
+The tests below add points that had no test. They aim each request from
+a reference run at a fixed 4-cycle memory, and where the note allows two outcomes
 they accept either, but only whole: a job is fetched once and has one
 record, or it waits unfetched with ``CONS`` unchanged.
 
@@ -1825,14 +1825,14 @@ record, or it waits unfetched with ``CONS`` unchanged.
        once and ends ``OK``.
    * - ``qch_end_race``
      - 317
-     - A Q-Channel request whose Q_REQUEST cycle is swept from 3 cycles
-       before to 3 cycles after the ``CONS`` update of a 64-bit job with
-       fixed operand offsets, aimed from the doorbell, with no APB transfer
-       between the doorbell and the answer. The job counts as open until that update,
-       so a request decided in or before its cycle must be denied and one
-       decided later must be accepted, with no AXI valid while
-       ``qacceptn`` is low. Q_REQUEST is taken as the cycle before the
-       answer, as in ``qch_request_race``, and every offset must be hit.
+     - A Q-Channel request whose Q_REQUEST cycle is swept from 3 cycles before
+       to 3 cycles after the ``CONS`` update of a 64-bit job with fixed operand
+       offsets, aimed from the doorbell, with no APB transfer between the
+       doorbell and the answer. The job counts as open until that update, so a
+       request decided in or before its cycle must be denied and one decided
+       later must be accepted, with no AXI valid while ``qacceptn`` is low.
+       Q_REQUEST is taken as the cycle before the answer, as in
+       ``qch_request_race``, and every offset must be hit.
 
 Points where the note gives no outcome are not tested, because a test
 would have to choose one. We list them as gaps:
@@ -1859,6 +1859,18 @@ would have to choose one. We list them as gaps:
 * A ``KEY_LOAD`` or ``ZEROIZE`` aborted before its descriptor arrives,
   which cannot know its slot, although the note says an aborted load is
   swept and an aborted ``ZEROIZE`` finishes its sweep.
+
+These points have an outcome in the note but no test of their own:
+
+* An ``IRQ_ENABLE`` write in the cycle of a status event. ``irq`` follows
+  the OR of both one cycle later, and ``rings`` checks only the masking.
+* An abort after the commit point of a job whose record write then fails,
+  which leaves the job's own record and the halt. An abort of a halted
+  ring or of a ring during the reset sweep, which has no running job and
+  only clears ``ENABLE``. The note does not say whether an abort leaves
+  ``HALTED`` alone.
+* An APB transfer whose access phase spans a reset. ``pready`` is low
+  while ``rst_n`` is low, so the transfer completes after the reset.
 
 Design review cases
 -------------------
