@@ -364,3 +364,29 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - ``make synth``, ``make gls`` and ``make cycles`` were run again on
        this RTL. Layout figures count only under the new boundary rule.
      - ``make synth``, ``make gls``, ``make cycles``, ``make pnr``.
+   * - R36
+     - A zero TRNG word turned exponent blinding off. With r = 0,
+       x + r(N - 1) of a prime EXP slot and dp + r_p(p - 1), dq + r_q(q - 1)
+       of an RSA slot copied the slot's exponent into the working half, and
+       the job ended OK (``modexp_sec_blind`` at 128 bits, seed 232, with
+       every TRNG word 0). Setting bit 63 alone would not do, because
+       2^63(N - 1) is a multiple of 2^64 for odd N, so the low word of the
+       exponent would stay.
+     - high
+     - Every exponent blinding factor is the TRNG word with bits 63 and 0
+       set, from a mover source of its own (``EP_BLIND``). The base factor
+       of ``RSA_CRT_PRIV`` keeps its words as taken, so r = 0 still ends
+       with ``NOT_INVERTIBLE``. Cycle counts are unchanged.
+     - ``blind_zero_words``, the work monitor in every top-level test, the
+       mover checker's ``a_blind_word_odd``, and the blinded-exponent check
+       of ``dv/unit/expseq`` with three zero-word cases.
+   * - R37
+     - A slot keeps only its word count, and decode took ``len_out`` down to
+       ceil(bits/8). ``RSA_CRT_PRIV`` with ``bits`` 1985 and ``len_out`` 249
+       on a 2,048-bit RSA slot passed decode, wrote only the low 249 bytes
+       of the result and ended OK.
+     - high
+     - A slot job must have ``len_out`` of exactly 8*s, otherwise
+       ``BAD_SIZE``. Decode compares ``len_out`` with 8*ceil(bits/64),
+       which equals 8*s for every job past the slot checks.
+     - ``slot_decode``, ``slot_reject`` and the host unit bench.

@@ -71,8 +71,8 @@ Instruction        Action
 Mover endpoints are a working-half word address (``EP_SPAD``), a key field
 of the job's slot (``EP_VAULT``), a pair buffer select (``EP_PAIR``), an
 add/inv buffer select (``EP_AI``), and four word sources: the plain-product
-stream (``EP_STREAM``), the TRNG port (``EP_TRNG``), the TRNG port with bit
-63 of every word set (``EP_TRNG_MSB``) and zero words (``EP_ZERO``). An
+stream (``EP_STREAM``), the TRNG port (``EP_TRNG``), the TRNG port with bits
+63 and 0 of every word set (``EP_BLIND``) and zero words (``EP_ZERO``). An
 endpoint may start h or s words above its base. A vault address is
 VaultBase + 256 slot + the field offset of the slot layout, and the seven
 field bases are computed once at job start.
@@ -192,8 +192,9 @@ R mod N in RegD, runs the ladder, and converts R0 out of Montgomery form
 into WorkOut.
 
 With ``BLIND`` (prime EXP slots only), the ladder runs over the s + 1 words
-of x' = x + r (N - 1), where r is one TRNG word taken with bit 63 set
-(``EP_TRNG_MSB``). r is therefore never 0, and x' never equals x:
+of x' = x + r (N - 1), where r is one TRNG word taken with bits 63 and 0 set
+(``EP_BLIND``). r is therefore odd and never 0. Since N - 1 is even and
+nonzero, x' differs from x, and in its low word unless N is 1 mod 2^64:
 
 #. N - 1 goes to RegC and r to RegD, and one plain step with a one-word B
    sends r (N - 1) to the stream, s + 1 words, which the mover writes to the
@@ -229,7 +230,7 @@ value is kept in the working half. The steps are:
    product here has one operand below p and the other below R, so it stays
    below 2p. With ``BLIND`` also dp' = dp + r_p (p - 1) from one TRNG word
    (a plain step of h by one word, then ``AI_ADDP`` over h + 1 words with dp
-   zero-extended). r_p and r_q are taken with bit 63 set, like r of
+   zero-extended). r_p and r_q are taken with bits 63 and 0 set, like r of
    MODEXP_SEC, while the words of the base factor r are used as taken.
 #. With ``BLIND``, n goes back into the add/inv unit and ``AI_INV`` of r
    starts. It runs during both ladders and is waited for only after them.
@@ -254,7 +255,7 @@ Random words
 ~~~~~~~~~~~~
 
 A TRNG word is a mover source. Exponent blinding factors are moved from
-``EP_TRNG_MSB``, which sets bit 63 of the word on its way into the FIFO, and
+``EP_BLIND``, which sets bits 63 and 0 of the word on its way into the FIFO, and
 the base factor of RSA_CRT_PRIV from ``EP_TRNG``. Both kinds share the port
 and the wait below. ``trng_ready`` is high only while the mover waits for a
 word and has room for it. The sequencer counts the cycles in which
@@ -379,7 +380,7 @@ the testbench also checks that:
 - after a slot job with ``BLIND`` that ends with ``ST_OK``, the blinded
   exponents left in the working half (x', dp' and dq') equal the values
   computed by the testbench from the key and the case's TRNG words, each
-  factor taken with bit 63 set,
+  factor taken with bits 63 and 0 set,
 - cases of one group (one key size, flags and bit length of e) take the same
   cycle count and product counts. This check runs only with nothing
   withheld by the models, where the run length is repeatable.
@@ -396,7 +397,7 @@ timeout and low in the timeout cycle, and the pair clear and ``AI_CLEAR``
 after the last step of every secret job and before its done.
 ``rpk_expseq_mover_checker`` covers the skid FIFO (credit bound, no pop
 when empty, no push when full), the fixed read latency of the source and
-bit 63 of every word pushed from ``EP_TRNG_MSB``.
+bits 63 and 0 of every word pushed from ``EP_BLIND``.
 
 ``rpk_expseq_checker`` also holds the add/inv command rule that the
 sequencer's done flag depends on. The flag is cleared when a command is loaded and set

@@ -849,8 +849,10 @@ may hold a word for any time. Words are taken only by jobs with ``BLIND``:
      - s - 1 (the base blinding factor r, below 2^(64(s-1))) and 2 (the
        exponent blinding factors of the two halves)
 
-An exponent blinding factor is the word taken with bit 63 set, so it is
-never 0 and a blinded exponent never equals the key's exponent. The words of
+An exponent blinding factor is the word taken with bits 63 and 0 set. It is
+therefore odd and never 0, so a blinded exponent never equals the key's
+exponent, and even a zero word changes its lowest word unless the modulus
+(p or q for ``RSA_CRT_PRIV``) is 1 mod 2^64. The words of
 the base blinding factor are used as taken.
 
 A routine that waits stalls until a word arrives. A wait cycle is a cycle in
@@ -887,7 +889,7 @@ fixed by the descriptor:
    * - In an EXP slot
      - 64s
    * - In a prime EXP slot with ``BLIND``
-     - 64(s + 1), on x + r(N - 1) with r a TRNG word with bit 63 set
+     - 64(s + 1), on x + r(N - 1) with r a TRNG word with bits 63 and 0 set
 
 0^0 is 1, with and without ``BLIND``. The job's cycle count and product
 counts depend only on the opcode, flags, ``bits``, ``ebits`` and the memory
@@ -904,8 +906,8 @@ the subtraction. Options:
 
 * ``BLIND``: the base is multiplied by r^e mod n for a random r below
   2^(64(s-1)), and the result by r^-1 mod n. Each half's exponent is blinded
-  as dp + r_p(p - 1) and dq + r_q(q - 1) with r_p and r_q TRNG words with bit 63 set, so each
-  ladder takes 64(h + 1) steps.
+  as dp + r_p(p - 1) and dq + r_q(q - 1), with r_p and r_q TRNG words
+  with bits 63 and 0 set, so each ladder takes 64(h + 1) steps.
 * ``VERIFY``: the result s is raised to e mod n and compared with m. On a
   mismatch the job ends with ``VERIFY_FAULT`` and nothing is written to the
   output.

@@ -44,8 +44,8 @@ module rpk_expseq_mover_checker
   assert property (pop |-> active);
 
   // An exponent blinding factor is never 0.
-  a_blind_word_msb :
-  assert property (push && src_kind == EP_TRNG_MSB |-> push_data[WordW-1]);
+  a_blind_word_odd :
+  assert property (push && src_kind == EP_BLIND |-> push_data[WordW-1] && push_data[0]);
 
   // Every granted read returns after the fixed read latency.
   a_read_returns :

@@ -498,7 +498,7 @@ def modexp_sec_cases(w, rng):
     add_sec_slot(w, "sec_after_timeout_1", 128, prime, base, x, True,
                  trng=[0x9E37_79B9_7F4A_7C15])
 
-    # a zero TRNG word still blinds, because the factor is taken with bit 63 set
+    # a zero TRNG word still blinds, because the factor is taken with bits 63 and 0 set
     add_sec_slot(w, "sec_blind_r_zero", 128, prime, base, x, True, trng=[0])
     add_sec_slot(w, "sec_blind_r_zero_e0", 128, prime, base, 0, True, trng=[0])
 

@@ -126,14 +126,14 @@ module rpk_expseq_mover
   always_comb begin
     unique case (src_kind_q)
       EP_STREAM: flow_valid = stream_valid;
-      EP_TRNG, EP_TRNG_MSB: flow_valid = trng_valid;
+      EP_TRNG, EP_BLIND: flow_valid = trng_valid;
       default: flow_valid = 1'b1;
     endcase
   end
 
   assign flow_take = flow_ready && flow_valid;
   assign stream_ready = flow_ready && (src_kind_q == EP_STREAM);
-  assign trng_ready = flow_ready && ((src_kind_q == EP_TRNG) || (src_kind_q == EP_TRNG_MSB));
+  assign trng_ready = flow_ready && ((src_kind_q == EP_TRNG) || (src_kind_q == EP_BLIND));
 
   assign write_want = active_q && (fill_q != '0) && (write_index_q != count_q);
 
@@ -243,11 +243,11 @@ module rpk_expseq_mover
 
   always_comb begin
     unique case (src_kind_q)
-      EP_STREAM:   source_word = stream_data;
-      EP_TRNG:     source_word = trng_data;
-      EP_TRNG_MSB: source_word = {1'b1, trng_data[WordW-2:0]};
-      EP_ZERO:     source_word = '0;
-      default:     source_word = src_rdata;
+      EP_STREAM: source_word = stream_data;
+      EP_TRNG:   source_word = trng_data;
+      EP_BLIND:  source_word = {1'b1, trng_data[WordW-2:1], 1'b1};
+      EP_ZERO:   source_word = '0;
+      default:   source_word = src_rdata;
     endcase
   end
 

@@ -21,14 +21,14 @@ package rpk_expseq_pkg;
 
   // MOVER ENDPOINTS
   typedef enum logic [2:0] {
-    EP_SPAD     = 3'd0,  // working-half word address
-    EP_PAIR     = 3'd1,  // operand-file region, N or n0'
-    EP_AI       = 3'd2,  // add/inv buffer or n0'
-    EP_STREAM   = 3'd3,  // plain-product stream, source only
-    EP_VAULT    = 3'd4,  // key field of the job's slot, source only
-    EP_TRNG     = 3'd5,  // random words, source only
-    EP_ZERO     = 3'd6,  // zero words, source only
-    EP_TRNG_MSB = 3'd7   // random words with bit 63 set, source only
+    EP_SPAD   = 3'd0,  // working-half word address
+    EP_PAIR   = 3'd1,  // operand-file region, N or n0'
+    EP_AI     = 3'd2,  // add/inv buffer or n0'
+    EP_STREAM = 3'd3,  // plain-product stream, source only
+    EP_VAULT  = 3'd4,  // key field of the job's slot, source only
+    EP_TRNG   = 3'd5,  // random words, source only
+    EP_ZERO   = 3'd6,  // zero words, source only
+    EP_BLIND  = 3'd7   // random words with bits 63 and 0 set, source only
   } ep_kind_e;
 
   // Word offset added to an endpoint's base

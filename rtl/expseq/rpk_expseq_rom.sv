@@ -180,10 +180,10 @@ module rpk_expseq_rom
     97:  branch    (C_NO_BLIND,       SecSetup),
 
     // BLINDED EXPONENT
-    // x + r(N - 1) in s + 1 words. Bit 63 of r is set as it is taken, so a zero
-    // TRNG word cannot leave x unblinded.
+    // x + r(N - 1) in s + 1 words. Bits 63 and 0 of r are set as it is taken,
+    // so a zero TRNG word cannot leave x or its low word unblinded.
     98:  move_less_one(ep_key(KF_N),  ep_region(RegC),       SZ_S),
-    99:  move      (ep_of(EP_TRNG_MSB), ep_region(RegD),     SZ_ONE),
+    99:  move      (ep_of(EP_BLIND),    ep_region(RegD),     SZ_ONE),
     100: plain     (RegC,  RegD,  DstStream, SZ_S, 1'b1),
     101: move      (ep_of(EP_STREAM), ep_spad(WorkExp),      SZ_S1),
     102: move      (ep_key(KF_E),     ep_ai(AiSelA),         SZ_S),
@@ -283,9 +283,9 @@ module rpk_expseq_rom
     185: branch    (C_NO_BLIND,       RsaHalfQ),
 
     // BLINDED DP
-    // dp + r_p(p - 1) in h + 1 words, with bit 63 of r_p set
+    // dp + r_p(p - 1) in h + 1 words, with bits 63 and 0 of r_p set
     186: move_less_one(ep_key(KF_P),  ep_region(RegS),       SZ_H),
-    187: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
+    187: move      (ep_of(EP_BLIND),    ep_region(RegC),     SZ_ONE),
     188: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     189: pair_wait (),
     190: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_H1),
@@ -323,7 +323,7 @@ module rpk_expseq_rom
 
     // BLINDED DQ
     220: move_less_one(ep_key(KF_Q),  ep_region(RegS),       SZ_H),
-    221: move      (ep_of(EP_TRNG_MSB), ep_region(RegC),     SZ_ONE),
+    221: move      (ep_of(EP_BLIND),    ep_region(RegC),     SZ_ONE),
     222: plain     (RegS,  RegC,  {1'b0, RegD}, SZ_H, 1'b1),
     223: pair_wait (),
     224: move      (ep_region(RegD),  ep_ai(AiSelB),         SZ_H1),

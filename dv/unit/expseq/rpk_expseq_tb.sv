@@ -282,8 +282,8 @@ module rpk_expseq_tb;
   endfunction
 
   // BLINDED EXPONENTS
-  // Every exponent blinding factor is the TRNG word with bit 63 set, so the
-  // blinded exponent never equals the key's exponent, even for a zero word.
+  // Every exponent blinding factor is the TRNG word with bits 63 and 0 set,
+  // so no word of the blinded exponent keeps the key's, even for a zero word.
   function automatic string blinded_error(string name, logic [HalfAw-1:0] base, int size,
                                           big_t exponent, big_t modulus,
                                           logic [WordW-1:0] word);
@@ -291,6 +291,7 @@ module rpk_expseq_tb;
     logic [WordW-1:0] random;
     random = word;
     random[WordW-1] = 1'b1;
+    random[0] = 1'b1;
     mask = (wide_t'(1) << (WordW * size)) - 1'b1;
     factor = wide_t'(random);
     expected = (wide_t'(exponent) & mask) + factor * ((wide_t'(modulus) & mask) - 1'b1);
