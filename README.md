@@ -290,6 +290,16 @@ weakness. A failing test that is listed as a known issue carries
   in the branch figure.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
+- The interface note gives no outcome for a `CTRL` write that sets
+  `ENABLE` while an aborted job drains, for how soon `trng_ready` falls
+  after an abort, for `test_en` in Q_STOPPED, for the record's AW against
+  the write responses of an OK store, or for a `KEY_LOAD` or `ZEROIZE`
+  aborted before decode. No test checks these (test plan, section Requests
+  that meet).
+- `lock_race` accepts a refused or a taken `SIZE` write in the `CONS`
+  update cycle of a disabled ring, because the note's definition of
+  `ACTIVE` and its rule that a job is open until that edge differ by one
+  cycle there.
 - `qch_request_race` accepts either answer for a doorbell two or more
   cycles before Q_REQUEST, because the interface note leaves that order
   free. The output check of `qch_clock_stop` would also pass with the clock
