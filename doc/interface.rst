@@ -257,8 +257,8 @@ Offsets below are relative to the ring's base.
      - ``RING_STATUS``
      - RO
      - [0] ``ACTIVE``: a descriptor of this ring has been fetched and its
-       record's write response has not returned. [1] ``HALTED``. [2] current
-       phase.
+       job is open. It falls at the edge at which ``CONS`` advances
+       (`Interrupts`_). [1] ``HALTED``. [2] current phase.
 
 Access rules:
 
@@ -272,7 +272,7 @@ Access rules:
   keeps ``SECURE`` unchanged is allowed at any time.
 * Clearing ``ENABLE`` stops further fetches from the ring. A job already
   fetched runs to completion with the security and addresses it started with,
-  and ``ACTIVE`` stays high until its record's write response returns. A
+  and ``ACTIVE`` stays high until ``CONS`` advances after its record. A
   write that clears ``ENABLE`` with its access phase no later than the cycle
   that ends with the previous job's ``CONS`` update always stops the next
   fetch, because that job is still open then. A write shortly after that

@@ -1822,12 +1822,8 @@ record, or it waits unfetched with ``CONS`` unchanged.
        write gets SLVERR. Before the update cycle the write must give
        ``PSLVERR`` and leave ``SIZE``, ``PROD`` and ``CONS`` as they were.
        After it the write must be taken, with ``PROD`` and ``CONS`` at 0,
-       the phase at 1 and ``ACTIVE`` low. In the update cycle the halted
-       ring still has ``ENABLE`` set and must refuse. The disabled ring may
-       refuse or take the write there, because the note ends the job at
-       that edge but defines ``ACTIVE`` by the write response, and either
-       outcome must be whole. This build refuses it. Every offset must be
-       hit.
+       the phase at 1 and ``ACTIVE`` low. In the update cycle the job is
+       still open, so both rings must refuse. Every offset must be hit.
    * - ``abort_meet``
      - 313
      - A 512-bit ``MODMUL`` whose store gets SLVERR is aborted at 20 points

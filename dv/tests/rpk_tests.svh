@@ -3030,8 +3030,6 @@ class rpk_tests extends rpk_fw;
     for (int halt = 0; halt < 2; halt++) begin
       string name = halt ? "halted ring" : "disabled ring";
       int seen[7];
-      int taken_at_event = 0;
-      int refused_at_event = 0;
       seen = '{default: 0};
 
       // Reference run, which leaves DONE or ERROR set for the calibration
@@ -3060,15 +3058,10 @@ class rpk_tests extends rpk_fw;
                           relative);
         $display("NOTE %s: PSLVERR %0d", where, slverr);
 
-        // The job is open until the edge that ends the cycle after its
-        // response, and a halted ring keeps ENABLE until that edge. In that
-        // cycle a disabled ring may refuse or take the write, as long as
-        // the outcome is whole.
-        if (relative < 0 || (relative == 0 && halt))
-          fw_check(slverr, {where, ": SIZE write taken while the job was open"});
-        else if (relative > 0) fw_check(!slverr, {where, ": SIZE write refused after the job"});
-        else if (slverr) refused_at_event++;
-        else taken_at_event++;
+        // The job is open, and ACTIVE high, until the edge that ends the
+        // cycle after its response, so a write in that cycle is refused.
+        if (relative <= 0) fw_check(slverr, {where, ": SIZE write taken while the job was open"});
+        else fw_check(!slverr, {where, ": SIZE write refused after the job"});
         lock_check_ring(ring, !slverr, old_size, cons, where);
         if (halt) begin
           fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, 32'h1, {where,
@@ -3081,9 +3074,6 @@ class rpk_tests extends rpk_fw;
       fw_check(seen[k] != 0, $sformatf(
                "lock_race %s: no run placed the SIZE write %0d cycles from the CONS update", name,
                k - 3));
-      if (!halt)
-        $display("NOTE lock_race %s: in the cycle of the CONS update %0d writes refused, %0d taken",
-                 name, refused_at_event, taken_at_event);
     end
 
     // The ring runs at its last size

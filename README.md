@@ -296,10 +296,6 @@ weakness. A failing test that is listed as a known issue carries
   the write responses of an OK store, or for a `KEY_LOAD` or `ZEROIZE`
   aborted before decode. No test checks these (test plan, section Requests
   that meet).
-- `lock_race` accepts a refused or a taken `SIZE` write in the `CONS`
-  update cycle of a disabled ring, because the note's definition of
-  `ACTIVE` and its rule that a job is open until that edge differ by one
-  cycle there.
 - `qch_request_race` accepts either answer for a doorbell two or more
   cycles before Q_REQUEST, because the interface note leaves that order
   free. The output check of `qch_clock_stop` would also pass with the clock
