@@ -645,6 +645,12 @@ must end with a read of a zero row in each bank, so that no word of the job
 is left in the SRAM output latches. A nonzero output is an error naming the
 bank and its word.
 
+The DMA delivers a descriptor also when its fetch got an error response, and
+the memory fills a failed beat with random data. Such a job never reaches
+decode, so the monitor skips the descriptor when an R beat with SLVERR or
+DECERR arrived between the last record's AW and the descriptor. The fetch is
+the only read in that time.
+
 The monitor also keeps the start and end cycles of the last pair clear
 (``pair_ctl.clearing``), ``AI_CLEAR`` command and working-half sweep, which
 ``clear_abort`` uses to aim its aborts, and ``bank_words(b)`` for the check

@@ -13,6 +13,9 @@ module rpk_clear_monitor
     input dma_cmd_t                 cmd,
     input logic                     awvalid,
     input logic            [AxiAw-1:0] awaddr,
+    input logic                     rvalid,
+    input logic                     rready,
+    input logic            [     1:0] rresp,
 
     // clears
     input logic                     pair_clearing,
@@ -53,6 +56,7 @@ module rpk_clear_monitor
 
   logic [7:0]      job_opcode = '0;
   bit              job_has_desc = 0;
+  bit              fetch_error = 0;  // an R beat with an error before the descriptor
   bit              record_pending = 0;
   logic [AxiAw-1:0] record_addr = '0;
   logic [7:0]      record_status = '0;
@@ -156,14 +160,20 @@ module rpk_clear_monitor
   always @(posedge clk) begin
     if (!rst_n) begin
       job_has_desc = 0;
+      fetch_error = 0;
       record_pending = 0;
       addinv_clearing = 0;
       work_sweeping = 0;
       pair_clearing_prev = 0;
     end else begin
+      // Between a record's AW and the next descriptor the only read is that
+      // descriptor's fetch. A fetch with an error response still delivers
+      // the descriptor, but the job never reaches decode, so no clear is due.
+      if (rvalid && rready && rresp[1] && !job_has_desc) fetch_error = 1;
       if (desc_valid) begin
         job_opcode   = desc_data[7:0];
-        job_has_desc = 1;
+        job_has_desc = !fetch_error;
+        fetch_error  = 0;
       end
       if (cmd_valid && cmd_ready && cmd.op == DMA_RECORD) begin
         record_pending = 1;
@@ -213,6 +223,7 @@ module rpk_clear_monitor
         end
         record_pending = 0;
         job_has_desc   = 0;
+        fetch_error    = 0;
       end
 
       // Clear intervals
