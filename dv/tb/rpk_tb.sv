@@ -702,6 +702,7 @@ module rpk_tb;
   `include "rpk_tests_power.svh"
 `endif
   `include "rpk_tests_cover.svh"
+  `include "rpk_tests_errors.svh"
 
   // VERDICT
   task automatic finish_test();

@@ -383,16 +383,19 @@ class rpk_fw;
 
   function void fw_check_job(rpk_model_pkg::rpk_job job, longint unsigned window);
     rpk_model_pkg::byte_q_t bytes;
+    fw_mem_read(fw_cpl_base[job.ring] + 64'(16 * job.index), 16, bytes);
+    fw_check_record(job, rpk_model_pkg::record_from_bytes(bytes), window);
+  endfunction
+
+  // The record as the memory holds it or as a test took it from the W beat
+  function void fw_check_record(rpk_model_pkg::rpk_job job, rpk_pkg::record_t record,
+                                longint unsigned window);
     rpk_model_pkg::byte_q_t out;
-    rpk_pkg::record_t record;
     rpk_model_pkg::rpk_prediction x = job.predicted;
     string errors = "";
     logic [7:0] status_expected = x.status;
     bit completed_ok;
     longint unsigned least;
-
-    fw_mem_read(fw_cpl_base[job.ring] + 64'(16 * job.index), 16, bytes);
-    record = rpk_model_pkg::record_from_bytes(bytes);
 
     if (job.bus_error) status_expected = 8'(rpk_pkg::ST_BUS_ERROR);
 

@@ -2975,6 +2975,7 @@ task automatic run_test(input string name);
       if (!found) run_test_secret(name, found);
       if (!found) run_test_power(name, found);
       if (!found) run_test_cover(name, found);
+      if (!found) run_test_errors(name, found);
       if (!found) tb_error({"unknown test ", name});
     end
   endcase
