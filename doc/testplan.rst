@@ -264,37 +264,36 @@ sweep to end. The seeds below are those of the ``make test`` list.
        record's AW.
    * - ``error_stress``
      - seeds 156, 356
-     - About 200 public jobs (``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` at
-       64 to 1,024 bits, now and then with an even modulus or an operand of
-       0, 1, N-1 or N) on all four rings at once, in epochs of up to ten jobs
-       per ring, posted in chunks with doorbells at random times and with
-       the memory settings of ``stress``. The memory gives SLVERR or DECERR
-       on one byte of about 8 % of the descriptors, of one used operand of
-       about 10 % of the jobs and of the output of about 10 % of those the
-       model predicts ``OK``, and on the record write of about 10 % of the
-       jobs. Firmware aborts up to two rings per epoch, half of them the ring
-       whose job runs, writes random ``IRQ_ENABLE`` values and clears
-       ``DONE`` at random times. When a ring halts, firmware must read
-       ``ENABLE`` clear, ``HALTED`` and ``ERROR`` set and ``irq`` high if
-       ``ERROR`` is enabled. It leaves the ring halted for up to 3,000 cycles
-       or until every other ring has drained, checks that ``CONS`` has not
-       moved and that the next descriptor was not fetched, clears ``ERROR``
-       and sets ``ENABLE``, after which ``HALTED`` must read 0. An aborted
-       ring is released the same way. After each epoch every record is
-       checked against the model and the injected error (``BUS_ERROR`` with
-       ``bus_write`` and ``bus_resp``). A failed record write is checked on
-       its W beat. A record must be ``ABORTED`` when an ``ABORT`` access
-       phase lies two or more cycles before its first ``AWVALID`` and must
-       not be when the phase lies in or after that cycle. The output must be
-       untouched unless the status is ``OK`` or a store ran, in which case
-       each byte holds the fill or the result's byte. A failed fetch must
-       read no operand. Each record's B response must match its injection,
-       every failed record write must have halted its ring, and
-       ``IRQ_STATUS`` must follow the record responses and W1C writes, with
-       ``IRQ_SUMMARY`` (both views) and ``irq`` following ``IRQ_ENABLE``.
-       The run fails if a kind of fault was never injected, if no abort hit
-       a running job, if no ring was stopped with descriptors waiting, or if
-       no other ring completed a record while a ring was halted.
+     - About 200 public jobs (``MODMUL``, ``MODEXP_PUB`` and ``MODINV`` at 64
+       to 1,024 bits, now and then with an even modulus or an operand of 0, 1,
+       N-1 or N) on all four rings at once, in epochs of up to ten jobs per
+       ring, posted in chunks with doorbells at random times and with the
+       memory settings of ``stress``. The memory gives SLVERR or DECERR on one
+       byte of about 8 % of the descriptors, of one used operand of about 10 %
+       of the jobs and of the output of about 10 % of those the model predicts
+       ``OK``, and on the record write of about 10 % of the jobs. Firmware
+       aborts up to two rings per epoch, two in three of them the ring whose
+       job runs, writes random ``IRQ_ENABLE`` values and clears ``DONE`` at
+       random times. When a ring halts, firmware must read ``ENABLE`` clear,
+       ``HALTED`` and ``ERROR`` set and ``irq`` high if ``ERROR`` is enabled.
+       It leaves the ring halted for up to 3,000 cycles or until every other
+       ring has drained, checks that ``CONS`` has not moved and that a
+       descriptor waiting at ``CONS`` was not fetched, clears ``ERROR`` and
+       sets ``ENABLE``, after which ``HALTED`` must read 0. An aborted ring is
+       released the same way. After each epoch every record is checked against
+       the model and the injected error (``BUS_ERROR`` with ``bus_write`` and
+       ``bus_resp``). A failed record write is checked on its W beat. A record
+       must be ``ABORTED`` when an ``ABORT`` access phase lies two or more
+       cycles before its first ``AWVALID`` and must not be when the phase lies
+       in or after that cycle. The output must be untouched unless the status
+       is ``OK`` or a store ran, in which case each byte holds the fill or the
+       result's byte. A failed fetch must read no operand. Each record's B
+       response must match its injection, every failed record write must have
+       halted its ring, and ``IRQ_STATUS`` must follow the record responses and
+       W1C writes, with ``IRQ_SUMMARY`` (both views) and ``irq`` following
+       ``IRQ_ENABLE``. The run fails if a kind of fault was never injected, if
+       no abort hit a running job, if no ring was stopped with descriptors
+       waiting, or if no other ring completed a record while a ring was halted.
    * - ``irq_race``
      - seed 51
      - With a fixed 4-cycle memory, a W1C of ``DONE`` is swept from 3 cycles
@@ -1897,8 +1896,8 @@ Known issues and gaps
   of an ``ABORT`` whose access phase lies in the cycle just before the
   commit point. It does not check that an aborted job issues no new read,
   which ``abort`` checks with a fixed memory latency.
-* The memory model drops a W beat that gets an error, so ``error_stress``
-  takes the record of a failed record write from the W log.
+* ``error_stress`` runs public opcodes only. Bus errors on secret jobs are
+  in ``secret_bus_error`` and ``clear_bus_error``, on loads and stores only.
 * ``reset`` resets the memory port together with the block whenever AXI
   traffic is open, because the interface allows a reset of the block alone
   only after a granted Q-Channel request.

@@ -363,16 +363,16 @@ class rpk_tests_errors extends rpk_tests;
     end
   endtask
 
-  // Half the aborts go to the ring whose job runs, after a short wait
+  // Two aborts in three go to the ring whose job runs, after a short wait
   task errs_abort(int quota[rpk_pkg::NumRings], output int posted_ring, output int posted);
     logic [31:0] status;
     int ring = $urandom_range(0, 3);
     posted_ring = -1;
     posted = 0;
-    if ($urandom_range(0, 1) == 1) begin
+    if ($urandom_range(0, 2) != 0) begin
       fw_read(FwRegStatus, status);
       if (status[1]) ring = int'(status[3:2]);
-      wait_cycles($urandom_range(0, 400));
+      wait_cycles($urandom_range(0, 300));
     end
     fw_write(fw_ring_reg(ring, FwAbort), 32'h1, stress_access(ring));
     errs_count_aborts++;
@@ -712,7 +712,7 @@ class rpk_tests_errors extends rpk_tests;
     int halts = errs_count_halts;
     int record_errors = errs_count_record_errors;
 
-    aborts = pick < 3 ? 0 : pick < 8 ? 1 : 2;
+    aborts = pick < 1 ? 0 : pick < 5 ? 1 : 2;
     posted = 0;
     for (int ring = 0; ring < 4; ring++) begin
       int room;
