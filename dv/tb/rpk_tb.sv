@@ -381,6 +381,9 @@ module rpk_tb;
       .cmd             (dut.dma_ctl.cmd),
       .awvalid         (m_axi_awvalid),
       .awaddr          (m_axi_awaddr),
+      .rvalid          (m_axi_rvalid),
+      .rready          (m_axi_rready),
+      .rresp           (m_axi_rresp),
       .pair_clearing   (dut.pair_ctl.clearing),
       .addinv_cmd_valid(dut.addinv_ctl.cmd_valid),
       .addinv_cmd_ready(dut.addinv_ctl.cmd_ready),
@@ -710,6 +713,7 @@ module rpk_tb;
   `include "rpk_tests_power.svh"
 `endif
   `include "rpk_tests_cover.svh"
+  `include "rpk_tests_errors.svh"
 
   // VERDICT
   task automatic finish_test();
