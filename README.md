@@ -296,6 +296,11 @@ weakness. A failing test that is listed as a known issue carries
   the write responses of an OK store, or for a `KEY_LOAD` or `ZEROIZE`
   aborted before decode. No test checks these (test plan, section Requests
   that meet).
+- `error_stress` accepts each output byte of a store that met a bus error
+  as either the fill or the result's byte, because the interface note does
+  not say whether the store goes on after the first error response. It
+  leaves `DONE` and `ERROR` free within one cycle of a W1C and checks no
+  product count of a `BUS_ERROR` record.
 - `qch_request_race` accepts either answer for a doorbell two or more
   cycles before Q_REQUEST, because the interface note leaves that order
   free. The output check of `qch_clock_stop` would also pass with the clock
