@@ -827,8 +827,8 @@ The proof runs at small sizes:
      - complete, PASS in 133 s
    * - ``addr``
      - ``a_fetch_index`` and ``a_record_addr``, with the others assumed
-     - ``btor btormc``
-     - bounded, depth 24, PASS in 120 s
+     - ``abc bmc3``
+     - bounded, depth 24, PASS in 30 s
    * - ``cover``
      - a written record, an abort before the descriptor arrives that ends
        in a committed ``ABORTED`` record, an abort of an idle ring with
@@ -849,7 +849,8 @@ The proof runs at small sizes:
 The run times are the wall-clock times of single ``sby`` runs of each
 task, started as ``dv/formal/run.sh`` starts them but outside ``make
 formal``, with up to three tasks and a simulation build at a time on an
-8-core machine shared with other jobs.
+8-core machine shared with other jobs. The ``addr`` time was taken on two
+busy cores, where ``btor btormc`` needed 431 s for the same 24 steps.
 
 ``addr`` is a bounded check, because ``abc pdr`` did not decide the two
 address properties within 10 minutes. A depth of 24 reaches four picks

@@ -21,7 +21,7 @@ wrap: depth 32
 [engines]
 prove: abc pdr
 progress: abc pdr
-addr: btor btormc
+addr: abc bmc3
 cover: btor btormc
 reach: btor btormc
 wrap: btor btormc
