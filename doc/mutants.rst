@@ -165,9 +165,14 @@ Verilator writes for them is the same. When ``ccache`` is installed, the
 script sets Verilator's ``OBJCACHE`` to it, with one cache in
 ``build/mutants/ccache``. The reference build fills the cache, and each
 mutant build compiles only the C++ files whose text changed. The Verilator
-runtime objects are shared by every bench. Note that Verilator concatenates
-its output into as many files as the bench has build jobs (two), so a
-mutant usually recompiles one of the two groups and its slow-path partner.
+runtime objects are shared by every bench. The benches build with
+``--output-groups 0``, because by default Verilator concatenates its output
+into one file per build job, and a mutant then recompiles about half of the
+bench. Without the groups, m01 recompiled one of the host bench's 43 C++
+files, m02 six of them and m21 eight of the scratchpad bench's 28. Those
+three rows with their two reference builds took 394 s of CPU time on two
+cores, against 1,461 s with the earlier build flags (``MUTANT_JOBS=2``, both
+runs side by side).
 
 The benches are given ``ROOT`` as the relative path ``../../..``. With an
 absolute ``ROOT`` every assertion and ``$display`` in the generated C++

@@ -749,3 +749,22 @@ committed file is a copy of it.
 CI runs the unit benches and the test list once, on the coverage build, and
 takes their ``RESULT`` lines as those of ``make test``. ``make test`` and
 ``make coverage`` still run their own list when called alone.
+
+The unit benches take more CPU time to build than to run, and the mutant
+runner builds one of them again for every row. Two build flags make this
+cheaper without changing the model:
+
+- ``--output-groups 0`` keeps Verilator from concatenating its C++ into one
+  file per build job, so that ccache in the mutant runner recompiles only
+  the files whose text a mutant changed.
+- The host, scratchpad, DMA, ``rpk_mont`` and power benches compile their
+  per-cycle C++ without optimization (``OPT_FAST=-O0``). Each of them runs
+  for seconds. The host bench then built in 64 s of CPU time instead of
+  220 s. The add/inv and sequencer benches keep ``-Os``, because at
+  ``-O0`` their coverage runs took 107 s and 276 s instead of 11 s and
+  139 s.
+
+With both flags, the coverage builds and runs of all seven benches
+(``COVERAGE=1 dv/run_units.sh``) took 746 s of CPU time on two cores
+instead of 1,338 s, and every one of their 52 coverage files was identical
+to the one before.

@@ -19,9 +19,10 @@ DV  := $(ROOT)/dv/checkers/rpk_addinv_checker.sv \
 
 build: $(BUILD)/obj/Vrpk_addinv_tb
 
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy.
 $(BUILD)/obj/Vrpk_addinv_tb: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -O2 -j $(JOBS) --output-groups 0 -Wno-fatal \
 	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_addinv_tb -Mdir $(BUILD)/obj $(RTL) $(DV)
 

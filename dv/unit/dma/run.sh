@@ -6,7 +6,9 @@ mkdir -p "$out"
 coverage_flags=()
 [ -n "${COVERAGE:-}" ] && coverage_flags=(--coverage-line --coverage-user)
 
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy, and
+# the per-cycle code is left unoptimized because the bench runs for seconds.
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique -O2 "${coverage_flags[@]}" --top-module rpk_dma_tb \
     -Mdir "$out/obj" -o Vrpk_dma_tb -f dv/unit/dma/rpk_dma_unit.f > "$out/build.log" 2>&1; then
   tail -40 "$out/build.log"

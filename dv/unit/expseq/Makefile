@@ -46,7 +46,8 @@ UNITS := $(ROOT)/rtl/wrap/rpk_rf_1r1w.sv \
 
 COVERAGE ?=
 COVERAGE_FILE = $(if $(COVERAGE),+verilator+coverage+file+$${log%.log}.dat)
-VFLAGS := --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy.
+VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --output-groups 0 -Wno-fatal \
           -x-assign unique -x-initial unique --top-module rpk_expseq_tb \
           $(if $(COVERAGE),--coverage-line --coverage-user)
 

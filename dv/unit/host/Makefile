@@ -26,7 +26,9 @@ SOURCES := \
 
 WAIVERS := $(ROOT)/dv/unit/host/rpk_host_tb.vlt
 
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy, and
+# the per-cycle code is left unoptimized because the bench runs for seconds.
+VERILATOR_FLAGS := --binary --timing --assert -j 2 --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	--top-module rpk_host_tb
 
 .PHONY: test lint build

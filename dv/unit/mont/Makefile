@@ -12,9 +12,11 @@ SOURCES := $(shell grep -hv -e '^-' -e '^//' $(ROOT)/dv/unit/mont/rpk_mont_unit.
 
 build: $(TB_BIN)
 
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy, and
+# the per-cycle code is left unoptimized because the bench runs for seconds.
 $(TB_BIN): $(addprefix $(ROOT)/,$(SOURCES))
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary --timing -j $(JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+	cd $(ROOT) && verilator --binary --timing -j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_mont_pair_tb -Mdir $(BUILD) -f dv/unit/mont/rpk_mont_unit.f \
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
 

@@ -16,9 +16,11 @@ DV  := $(ROOT)/dv/checkers/rpk_pwr_checker.sv \
 
 build: $(BUILD)/obj/Vrpk_pwr_tb
 
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy, and
+# the per-cycle code is left unoptimized because the bench runs for seconds.
 $(BUILD)/obj/Vrpk_pwr_tb: $(RTL) $(DV)
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -O2 -j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -Wno-fatal \
 	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_pwr_tb -Mdir $(BUILD)/obj $(RTL) $(DV)
 

@@ -22,9 +22,11 @@ TB_BIN := $(BUILD)/obj/Vrpk_spad_tb
 
 build: $(TB_BIN)
 
+# Ungrouped C++ lets ccache reuse the unchanged files of a mutant copy, and
+# the per-cycle code is left unoptimized because the bench runs for seconds.
 $(TB_BIN): $(RTL) $(DV)
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -O2 -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -O2 -j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -Wno-fatal \
 	  -x-assign unique -x-initial unique $(COVERAGE_FLAGS) \
 	  --top-module rpk_spad_tb -Mdir $(BUILD)/obj $(RTL) $(DV) > $(BUILD)/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/build.log; exit 1; }
