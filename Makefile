@@ -23,8 +23,11 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 # The model's per-cycle code is compiled with -O2 rather than Verilator's
 # -Os: the build takes about three times as long, and a 1,024-bit
 # MODEXP_SEC test on the coverage build took a sixth less CPU time.
+# Link-time optimization lets gcc inline the runtime's assertion-control
+# queries, which every assertion makes in every cycle.
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O2 \
+	-MAKEFLAGS OPT_GLOBAL=-O3 -CFLAGS -flto -LDFLAGS -flto=$(JOBS) \
 	$(if $(COVERAGE),$(COVERAGE_FLAGS))
 TB_BIN := $(BUILD)/tb/Vrpk_tb
 TB_DPI := dv/model/rpk_bn_dpi.c
