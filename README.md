@@ -241,14 +241,19 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Verification
 
-- `.ci/run` missed its time target on two cores on an older build with 20
-  fewer checks: 5,663 s (94.4 min) with `taskset -c 6,7` against 90
-  minutes, while a layout ran on three other cores. It has not been
-  measured on two cores since, and the checks added since then make it
-  longer. `make coverage`, which holds the test list and the unit benches,
-  took 3,595 s of that run and `make mutants` 2,068 s. The secret-path
-  tests at 3,072 and 4,096 bits run 4 to 9 minutes each on the coverage
-  build.
+- `.ci/run` has not been measured on two cores on this build. The last
+  two-core run, on an older build with 20 fewer checks, took 5,663 s
+  (94.4 min) with `taskset -c 6,7` against the 90-minute target, with
+  `make coverage` at 3,595 s and `make mutants` at 2,068 s, while a layout
+  ran on three other cores. Since then the testbench is built with
+  link-time optimization, the unit benches are built without output groups
+  and mostly without optimization, and the ring address task runs on
+  `abc bmc3` (see the testbench, mutant and test plan notes). From CPU
+  times measured on two cores for the parts that changed, and the per-test
+  CPU times of an eight-core run scaled by the measured gain, we estimate
+  about 34 minutes for `make coverage` and about 20 minutes for
+  `make mutants` on two cores. This is an estimate that divides CPU time
+  by two and leaves out idle cores and contention.
 - The ring proof of `make formal` covers rings of 4 and 8 entries with
   bases aligned to 64 KiB, with the host decode cut out. Its progress
   bounds in jobs and free scheduler cycles hold against a free
