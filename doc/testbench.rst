@@ -93,11 +93,19 @@ command (``-j`` takes ``JOBS``):
 
    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 3 \
      --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O2 \
+     -MAKEFLAGS OPT_GLOBAL=-O3 -CFLAGS -flto -LDFLAGS -flto=3 \
      --top-module rpk_tb -o Vrpk_tb --timescale 1ns/1ps \
      -Idv/tb -Idv/tests -Idv/model rtl/rpk.vlt -f rtl/rpk.f \
      -f dv/checkers/units.f -f dv/dv.f dv/model/rpk_bn_dpi.c -LDFLAGS -lcrypto
 
 ``--timescale`` is needed because only ``rpk_tb`` carries a timescale.
+Every assertion asks the Verilator runtime in every cycle whether it is
+enabled, and without link-time optimization each of those queries is a call
+into the runtime library. With ``-flto`` gcc inlines them. On the coverage
+build, ``modexp_sec`` at 512 bits, ``rsa_crt_priv`` at 576 bits and
+``stress`` took 34 to 36 % less CPU time, with identical logs and coverage
+files. The build took 125 s on two cores (214 s of CPU time), against
+139 s (228 s) without it.
 
 .. list-table::
    :header-rows: 1
@@ -798,3 +806,22 @@ committed file is a copy of it.
 CI runs the unit benches and the test list once, on the coverage build, and
 takes their ``RESULT`` lines as those of ``make test``. ``make test`` and
 ``make coverage`` still run their own list when called alone.
+
+The unit benches take more CPU time to build than to run, and the mutant
+runner builds one of them again for every row. Two build flags make this
+cheaper without changing the model:
+
+- ``--output-groups 0`` keeps Verilator from concatenating its C++ into one
+  file per build job, so that ccache in the mutant runner recompiles only
+  the files whose text a mutant changed.
+- The host, scratchpad, DMA, ``rpk_mont`` and power benches compile their
+  per-cycle C++ without optimization (``OPT_FAST=-O0``). Each of them runs
+  for seconds. The host bench then built in 64 s of CPU time instead of
+  220 s. The add/inv and sequencer benches keep ``-Os``, because at
+  ``-O0`` their coverage runs took 107 s and 276 s instead of 11 s and
+  139 s.
+
+With both flags, the coverage builds and runs of all seven benches
+(``COVERAGE=1 dv/run_units.sh``) took 746 s of CPU time on two cores
+instead of 1,338 s, and every one of their 52 coverage files was identical
+to the one before.
