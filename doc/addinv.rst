@@ -332,9 +332,9 @@ Known limits
 - The first datapath stage holds a 6-to-1 word select ahead of a 64-bit add
   with its carry loop. ``make synth`` (slow corner, before placement, with
   an ideal clock and no wire load) finds positive setup slack on every
-  register-to-register path of the design, this stage included. The unit
-  has not been laid out, so wire delay on the six buffer outputs is not
-  known.
+  register-to-register path of the design, this stage included. The
+  unit's layout meets setup at the slow corner with 594 ps to spare, wires
+  included (Synthesis and timing, section Layout results).
 - R2 with N = 1 returns 1, as stated above.
 - No test shows that the datapath flush on ``abort`` is needed. A copy of
   the unit without it passes the unit bench, because the stale writes of an

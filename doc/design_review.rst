@@ -353,9 +353,8 @@ Tests are named as in the test plan (``make sim T=<name>``).
        tree at each corner. The scratchpad's macros stand in columns
        around two channels on a core sized to them, which brought their
        clock within reach of the flops'.
-     - ``make pnr`` under the new rule for every unit but
-       ``rpk_mont_pair``, which has no layout under it yet (synthesis
-       note, layout results).
+     - ``make pnr`` under the new rule for every unit (synthesis note,
+       layout results).
    * - R35
      - Several release figures came from older trees than the RTL they
        describe (``make synth``, ``make gls``, the cycle table and the
@@ -390,3 +389,13 @@ Tests are named as in the test plan (``make sim T=<name>``).
        ``BAD_SIZE``. Decode compares ``len_out`` with 8*ceil(bits/64),
        which equals 8*s for every job past the slot checks.
      - ``slot_decode``, ``slot_reject`` and the host unit bench.
+   * - R38
+     - The interface note defined ``ACTIVE`` by the record's write response
+       but kept the job open until ``CONS`` advanced one cycle later, so a
+       ``SIZE`` write in that cycle on a disabled ring could be taken or
+       refused under the note.
+     - low
+     - ``ACTIVE`` now falls at the edge at which ``CONS`` advances, which is
+       what the design does, so the write is refused.
+     - ``lock_race``, which sweeps the write from 3 cycles before to 3
+       after that edge on a disabled and on a halted ring.

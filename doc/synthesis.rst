@@ -221,7 +221,7 @@ equivalents, so the few glue cells of ``rpk_host`` and all of ``rpk_pwr``
 land in ``rpk_top``. The host row is the sum of its three submodules, and
 the power row is the unit's own synthesis in the layout flow. The two
 ``rpk_mont`` instances differ by their tied A-operand port. The flow's
-total is 230,498 cells, against 209,130 from ``make synth``, which
+total is 231,223 cells, against 209,320 from ``make synth``, which
 flattens the design and maps it with its own ``abc`` script. Both runs
 are on the RTL of this build.
 
@@ -234,12 +234,12 @@ are on the RTL of this build.
      - Macros
      - Layout
    * - ``rpk_mont_pair`` with both multipliers
-     - 162,358
+     - 162,526
      - 10,402
      - 9
      - split, see below
    * - ``rpk_mont`` (one instance)
-     - 78,323 and 78,494
+     - 78,491 and 78,494
      - 4,922
      - 2
      - split, see below
@@ -254,17 +254,17 @@ are on the RTL of this build.
      - 6
      - whole
    * - ``rpk_dma``
-     - 15,610
+     - 15,634
      - 2,997
      - 0
      - whole
    * - ``rpk_host``
-     - 13,713
+     - 14,186
      - 2,132
      - 0
      - whole
    * - ``rpk_expseq``
-     - 10,502
+     - 10,562
      - 1,031
      - 0
      - whole
@@ -401,7 +401,7 @@ Each row is one run of ``make pnr UNIT=<unit>`` under the boundary rule
 above, on the RTL of this build. Cells are the standard cells of the final
 layout (buffers, clock tree and tap cells included, fillers not). Slacks
 are from ``6_corners.rpt``, and run time and peak memory (largest process)
-from ``/usr/bin/time`` around the flow. The flow ran on two or three cores
+from ``/usr/bin/time`` around the flow. The flow ran on two to six cores
 each, with up to three layouts and other builds beside it, so the run
 times are long.
 
@@ -420,6 +420,18 @@ times are long.
      - Unrouted nets
      - Run time
      - Peak memory
+   * - ``rpk_mont_pair``
+     - operand file and pair control, two ``rpk_mont`` blocks
+     - 22,962
+     - 7
+     - 290,493
+     - 40.2 %
+     - +310.4 / 0
+     - +5.7 / +58.9
+     - 0
+     - 0
+     - 122 min
+     - 9,930 MiB
    * - ``rpk_mont``
      - two ``rpk_mont_mul64`` blocks, as a block
      - 30,703
@@ -470,28 +482,28 @@ times are long.
      - 5,544 MiB
    * - ``rpk_host``
      - whole
-     - 13,239
+     - 12,853
      - 0
-     - 4,112
-     - 43.2 %
-     - +156.6 / 0
-     - +15.0 / +43.5
+     - 4,067
+     - 42.8 %
+     - +148.2 / 0
+     - +14.8 / +35.1
      - 0
      - 0
      - 26 min
-     - 4,434 MiB
+     - 4,382 MiB
    * - ``rpk_expseq``
      - whole
-     - 10,144
+     - 10,031
      - 0
-     - 2,963
-     - 42.0 %
-     - +314.1 / 0
-     - +17.4 / +44.2
+     - 2,981
+     - 41.5 %
+     - +344.6 / 0
+     - +16.4 / +45.1
      - 0
      - 0
-     - 24 min
-     - 3,673 MiB
+     - 39 min
+     - 3,646 MiB
    * - ``rpk_spad``
      - whole, macros placed by script
      - 11,527
@@ -518,13 +530,15 @@ times are long.
      - 1,197 MiB
 
 Every unit in the table passes every check of ``syn/pnr/report.py``.
-``rpk_mont`` takes the abstract of the ``rpk_mont_mul64`` run in the table.
-``rpk_mont_pair`` has no layout under this rule yet. Its second run under
-the earlier rule, with its macros placed by script, was stopped in
-detailed routing and has no result.
+``rpk_mont`` takes the abstract of the ``rpk_mont_mul64`` run in the table,
+and ``rpk_mont_pair`` that of the ``rpk_mont`` run. 17,033 of the pair's
+cells are tap cells on its 543 um die, which is sized by the two blocks.
+Its second run under the earlier rule was stopped in detailed routing and
+has no result. The run in the table took 2 hours, half of it in detailed
+routing, whose violations fell from 3,938 to 0 in seven iterations.
 
-The hold slack at BC ends at +0.8 ps in the scratchpad and +2.4 ps in
-``rpk_mont``. Hold is repaired to 20 ps after clock tree synthesis, and
+The hold slack at BC ends at +0.8 ps in the scratchpad, +2.4 ps in
+``rpk_mont`` and +5.7 ps in ``rpk_mont_pair``. Hold is repaired to 20 ps after clock tree synthesis, and
 detailed routing took the rest.
 
 The scratchpad took three runs. The first, under the earlier rule, stopped

@@ -7,6 +7,11 @@ over AXI4, loads its big-endian operands into a 32 KiB scratchpad, runs the
 job on two 64-bit-word Montgomery multipliers and writes a 16-byte completion
 record. One clock (400 MHz target on ASAP7), one synchronous reset.
 
+This is release 1.0. Every feature below runs at the top level under
+self-checking tests, every target of the requirements is measured in the
+results below, and the known issues at the end hold no data corruption or
+hang.
+
 ```
             APB4                                       AXI4 (128-bit)
               |                                              ^
@@ -156,12 +161,12 @@ priority. The two-core `.ci/run` figure comes from an older build with
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` |
-| Layout of `rpk_host` at 400 MHz | the same | setup +156.6 ps, hold +15.0 ps (BC) and +43.5 ps (WC), 0 DRC, 13,239 cells, 4,112 um^2 | `make pnr UNIT=rpk_host` |
+| Layout of `rpk_host` at 400 MHz | the same | setup +148.2 ps, hold +14.8 ps (BC) and +35.1 ps (WC), 0 DRC, 12,853 cells, 4,067 um^2 | `make pnr UNIT=rpk_host` |
 | Layout of `rpk_spad` at 400 MHz | the same | setup +279.4 ps, hold +0.8 ps (BC) and +51.9 ps (WC), 0 DRC, 11,527 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` |
-| Layout of `rpk_expseq` at 400 MHz | the same | setup +314.1 ps, hold +17.4 ps (BC) and +44.2 ps (WC), 0 DRC, 10,144 cells, 2,963 um^2 | `make pnr UNIT=rpk_expseq` |
+| Layout of `rpk_expseq` at 400 MHz | the same | setup +344.6 ps, hold +16.4 ps (BC) and +45.1 ps (WC), 0 DRC, 10,031 cells, 2,981 um^2 | `make pnr UNIT=rpk_expseq` |
 | Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` |
 | Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) at 400 MHz | the same | setup +116.0 ps, hold +2.4 ps (BC) and +55.2 ps (WC), 0 DRC, 30,703 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` |
-| Layout of `rpk_mont_pair` (two `rpk_mont` blocks) | the same | not laid out under the present boundary rule | `make pnr UNIT=rpk_mont_pair` |
+| Layout of `rpk_mont_pair` (operand file and pair control, two `rpk_mont` blocks) at 400 MHz | the same | setup +310.4 ps, hold +5.7 ps (BC) and +58.9 ps (WC), 0 DRC, 22,962 cells (17,033 of them tap cells), 290,493 um^2 | `make pnr UNIT=rpk_mont_pair` |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) |
 | Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) |
 
@@ -194,15 +199,15 @@ RTL of this build:
 
 | Item | Value |
 |---|---|
-| Cells | 209,130 |
-| Area | 42,053 um^2, macros included |
+| Cells | 209,320 |
+| Area | 42,064 um^2, macros included |
 | Flops | 18,356 |
 | Macros | 16 `fakeram_256x64`, 15 `fakeregfile_64x64` |
-| Worst setup slack, flop to flop | +730.5 ps |
-| Worst setup slack, input to flop | +514.0 ps |
-| Worst setup slack, input to output | +384.2 ps |
-| Worst setup slack, flop to output | +1,039.5 ps |
-| FIOS carry recurrence (`k_q` to `k_q`) | +864.0 ps |
+| Worst setup slack, flop to flop | +693.9 ps |
+| Worst setup slack, input to flop | +302.1 ps |
+| Worst setup slack, input to output | +276.9 ps |
+| Worst setup slack, flop to output | +898.7 ps |
+| FIOS carry recurrence (`k_q` to `k_q`) | +775.5 ps |
 | Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
 
 OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
@@ -217,13 +222,8 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-- Layout (`make pnr`) passes every check for every unit except
-  `rpk_mont_pair`, which has not been laid out under the present boundary
-  rule (see the layout section of the synthesis note). Its second run
-  under the earlier rule was stopped in detailed routing. Release 1.0 is
-  therefore not declared.
-- The scratchpad and `rpk_mont` layouts meet hold at BC by 0.8 ps and
-  2.4 ps only.
+- The scratchpad, `rpk_mont` and `rpk_mont_pair` layouts meet hold at BC
+  by 0.8 ps, 2.4 ps and 5.7 ps only.
 - The figures of `make synth` above are from synthesis only, before
   placement, at the slow corner, setup only, with ideal clocks. Some
   register arrays inside the units are mapped to flops rather than
