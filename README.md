@@ -142,22 +142,23 @@ cryptography package, and OpenSSL's libcrypto for the reference model.
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
 | `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
 
-Verification and layout figures. The coverage, proof, mutant and
-eight-core `.ci/run` rows come from one run of `.ci/run` on a clean clone
-of this build, with the `rpk_mont` layout running beside it at low
-priority. The two-core `.ci/run` figure comes from an older build with
-20 fewer checks and was not measured again. The layout rows come from
-`make pnr` on the RTL of this build:
+Verification and layout figures. The coverage, proof and mutant rows and
+the two-core `.ci/run` figure come from one run of `.ci/run` on a clean
+clone of this build, with an empty `HOME`, held to two cores by
+`taskset -c 6,7` while layouts and other builds ran on the other six. The
+eight-core figure comes from a second run on a clean clone of the same
+build with nothing beside it. The layout rows come from `make pnr` on the
+RTL of this build:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
-| Line coverage of `rtl/` | at least 90 % | 99.6 % (2,422 of 2,432), 7 exclusions with reasons | `make coverage` |
-| Branch coverage of `rtl/` | at least 90 % | 98.6 % (1,032 of 1,047) | `make coverage` |
+| Line coverage of `rtl/` | at least 90 % | 99.6 % (2,423 of 2,433), 7 exclusions with reasons | `make coverage` |
+| Branch coverage of `rtl/` | at least 90 % | 98.7 % (1,034 of 1,048) | `make coverage` |
 | Cover points of `dv/cover_points.txt` | each hit | 146 of 146 | `make coverage` |
 | Ring proof: nothing lost, duplicated or reordered, and bounded progress | proved | complete (`abc pdr`, tasks `prove` and `progress`), with the cycle bounds under stated answer bounds of the units and the two address properties bounded at depth 24 | `make formal` |
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
-| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 1,327 s (22.1 min) on 8 cores, 387 passed and 0 failed; 5,663 s (94.4 min) on 2 cores (`taskset -c 6,7`) on the older build, 367 passed and 0 failed | `.ci/run` |
+| `.ci/run`, all six targets | 30 min on 8 cores, 90 min on 2 cores | 892 s (14.9 min) on 8 cores and 3,106 s (51.8 min) on 2 cores, 397 passed and 0 failed in each | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` |
@@ -244,19 +245,6 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Verification
 
-- `.ci/run` has not been measured on two cores on this build. The last
-  two-core run, on an older build with 20 fewer checks, took 5,663 s
-  (94.4 min) with `taskset -c 6,7` against the 90-minute target, with
-  `make coverage` at 3,595 s and `make mutants` at 2,068 s, while a layout
-  ran on three other cores. Since then the testbench is built with
-  link-time optimization, the unit benches are built without output groups
-  and mostly without optimization, and the ring address task runs on
-  `abc bmc3` (see the testbench, mutant and test plan notes). From CPU
-  times measured on two cores for the parts that changed, and the per-test
-  CPU times of an eight-core run scaled by the measured gain, we estimate
-  about 34 minutes for `make coverage` and about 20 minutes for
-  `make mutants` on two cores. This is an estimate that divides CPU time
-  by two and leaves out idle cores and contention.
 - The ring proof of `make formal` covers rings of 4 and 8 entries with
   bases aligned to 64 KiB, with the host decode cut out. Its progress
   bounds in jobs and free scheduler cycles hold against a free
