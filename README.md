@@ -225,6 +225,11 @@ weakness. A failing test that is listed as a known issue carries
 
 - The scratchpad, `rpk_mont` and `rpk_mont_pair` layouts meet hold at BC
   by 0.8 ps, 2.4 ps and 5.7 ps only.
+- `rpk_expseq.sv` holds 649 lines of logic, above the split guide of about
+  600 lines. `rpk_mont.sv` and `rpk_mont_pair.sv` declare several signals
+  on one line, and `rpk_addinv` names its flops without the `_q` suffix of
+  the other units. No checker is bound to the sequencer's recoder and
+  ladder or to the output FIFO of `rpk_mont`.
 - The figures of `make synth` above are from synthesis only, before
   placement, at the slow corner, setup only, with ideal clocks. Some
   register arrays inside the units are mapped to flops rather than
