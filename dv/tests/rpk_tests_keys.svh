@@ -340,17 +340,16 @@ class rpk_tests_keys extends rpk_tests;
 
   // WORKING-HALF WATCH
   // The secret exponents (an EXP exponent, dp and dq) must never be written
-  // into the working half. Words with fewer than 16 or more than 48 set bits
-  // turn up in ordinary data, as in the key scoreboard, so they are watched
-  // only when `every_word` asks for all nonzero words.
+  // into the working half. Words that the key scoreboard passes over as
+  // ordinary data are watched only when `every_word` asks for all nonzero
+  // words.
   function void key_watch_field(rpk_model_pkg::byte_q_t value, int count, string what,
                                 bit every_word);
 `ifndef RPK_GLS
     bit [63:0] words[$];
     void'(key_words_of(value, count, words));
     foreach (words[i]) begin
-      int ones = $countones(words[i]);
-      if (every_word || (ones >= 16 && ones <= 48))
+      if (every_word || u_key_sb.meaningful(words[i], 64))
         u_work.watch(words[i], $sformatf("word %0d of %s", i, what));
     end
 `endif
