@@ -283,7 +283,7 @@ module rpk_expseq_tb;
 
   // BLINDED EXPONENTS
   // Every exponent blinding factor is the TRNG word with bits 63 and 0 set,
-  // so no word of the blinded exponent keeps the key's, even for a zero word.
+  // so even a zero word changes the low word of the blinded exponent.
   function automatic string blinded_error(string name, logic [HalfAw-1:0] base, int size,
                                           big_t exponent, big_t modulus,
                                           logic [WordW-1:0] word);

@@ -1934,6 +1934,15 @@ module rpk_host_tb
     secure_rings_off();
   endtask
 
+  // One slot job at one output length, against the status of the interface note
+  task automatic slot_output_case(desc_t desc, logic [15:0] len_out, status_e expected,
+                                  string what);
+    status_e got;
+    desc.len_out = len_out;
+    run_job(2, desc, plan_of(ST_OK), got, $sformatf("%s, len_out %0d", what, len_out));
+    check(got == expected, $sformatf("%s gives %s", what, expected.name()));
+  endtask
+
   task automatic test_secret_jobs();
     status_e got;
     status_e outcomes[6] = '{ST_OK, ST_OPERAND_RANGE, ST_VERIFY_FAULT, ST_ENTROPY_TIMEOUT,
@@ -1965,15 +1974,9 @@ module rpk_host_tb
 
     // whole output of a slot job, on the 2,048-bit slot 1 and the 200-bit slot 3
     desc = secret_slot(OP_RSA_CRT_PRIV, 1, 1985, 8'h00, 64'h24_0000);
-    desc.len_out = 16'd249;
-    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 249");
-    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output below 8*s gives BAD_SIZE");
-    desc.len_out = 16'd255;
-    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 255");
-    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output one byte short gives BAD_SIZE");
-    desc.len_out = 16'd257;
-    run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV bits 1985, len_out 257");
-    check(got == ST_BAD_SIZE, "RSA_CRT_PRIV output above 8*s gives BAD_SIZE");
+    slot_output_case(desc, 16'd249, ST_BAD_SIZE, "RSA_CRT_PRIV output below 8*s");
+    slot_output_case(desc, 16'd255, ST_BAD_SIZE, "RSA_CRT_PRIV output one byte short");
+    slot_output_case(desc, 16'd257, ST_BAD_SIZE, "RSA_CRT_PRIV output above 8*s");
     desc.len_out = 16'd249;
     desc.addr_out = 64'h100_0000_0000;
     run_job(2, desc, plan_of(ST_OK), got, "RSA_CRT_PRIV short output at a bad address");
@@ -1991,15 +1994,9 @@ module rpk_host_tb
     check(cmd.len == 16'd256 && cmd.words == 7'd32 && cmd.base == WorkOut, $sformatf(
           "STORE of the whole slot output: len %0d, words %0d", cmd.len, cmd.words));
     desc = secret_slot(OP_MODEXP_SEC, 3, 200, 8'h04, 64'h24_0000);
-    desc.len_out = 16'd25;
-    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 25");
-    check(got == ST_BAD_SIZE, "MODEXP_SEC slot output of ceil(bits/8) gives BAD_SIZE");
-    desc.len_out = 16'd31;
-    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 31");
-    check(got == ST_BAD_SIZE, "MODEXP_SEC slot output one byte short gives BAD_SIZE");
-    desc.len_out = 16'd32;
-    run_job(2, desc, plan_of(ST_OK), got, "MODEXP_SEC slot bits 200, len_out 32");
-    check(got == ST_OK, "MODEXP_SEC slot with the whole output runs");
+    slot_output_case(desc, 16'd25, ST_BAD_SIZE, "MODEXP_SEC slot output of ceil(bits/8)");
+    slot_output_case(desc, 16'd31, ST_BAD_SIZE, "MODEXP_SEC slot output one byte short");
+    slot_output_case(desc, 16'd32, ST_OK, "MODEXP_SEC slot with the whole output");
     desc = modexp(1000, 999, 64'h24_0000);
     desc.opcode = OP_MODEXP_SEC;
     desc.len_out = 16'd125;
