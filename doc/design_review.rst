@@ -229,8 +229,8 @@ Tests are named as in the test plan (``make sim T=<name>``).
      - ``km_req`` cannot fall in the cycle after an abort write, because the
        abort passes the scheduler before it reaches the key port.
      - note
-     - ``km_req`` falls at most four cycles after the abort write, and the
-       words taken meanwhile are dropped.
+     - ``km_req`` is low from the fourth cycle after the abort write's
+       access phase, and words taken before then are dropped.
      - ``key_load`` (abort in mid-stream).
    * - R24
      - The host's 32-bit cycle counter counts in every cycle, also with no
@@ -598,11 +598,11 @@ integrated, and are kept here because they changed a rule or the design.
        and 42 (``ecc_err_infinity_time`` at a fixed 20-cycle latency).
      - medium
      - The export products run before the identity decision. The interface
-       note now states that such a record comes earlier by exactly the time
-       of the store it skips.
+       note states that such a record comes earlier than an ``OK`` record by
+       the same number of cycles in every such job of one curve and flag set.
      - ``ecc_err_infinity_time`` on every curve: the same product counts as
        a finite job of its kind, and every identity job shorter by the same
-       store time.
+       number of cycles.
    * - E8
      - An abort that arrived while the host's work sweep ran the
        sequencer's clear was ignored by that clear. The sequencer went idle

@@ -11,12 +11,13 @@ operands, runs the job and writes a 16-byte completion record. Jobs run one
 at a time. Everything runs on ``clk`` with one synchronous active-low reset
 ``rst_n``.
 
-Where this note says nothing else, the block behaves exactly as the
-exponentiation engine's interface note (``doc/interface.rst``) specifies:
-APB register access rules, ring registers, ring indices and phase,
-interrupts, abort and its commit point, the completion record layout, AXI4
-manager rules, the TRNG handshake and ``ENTROPY_TIMEOUT``, power control and
-the Q-Channel, and reset. The sections below give what differs.
+Where this note says nothing else, the block behaves exactly as
+*Ruacana-PKE interface* specifies for the exponentiation engine: the
+round-robin order of rings, APB register access rules, ring registers, ring
+indices and phase, interrupts, abort and its commit point, the completion
+record and its order against the store, AXI4 manager rules, the TRNG
+handshake and ``ENTROPY_TIMEOUT``, power control and the Q-Channel, and
+reset. The sections below give what differs.
 
 Ports
 -----
@@ -250,9 +251,9 @@ Results
 multiple of the order of P, or Q = -P), the job ends with ``POINT_INFINITY``
 and stores nothing. ``EC_MUL`` reports it only after the whole ladder,
 ``VERIFY`` (when flagged), the conversion to affine and the export products,
-so such a job runs the same products as any other of its kind, and its
-record comes earlier only by the time of the store it skips, which its
-status reveals anyway.
+so such a job runs the same products as any other of its kind and differs
+only in the store it skips (see `Constant time`_), which its status reveals
+anyway.
 
 Statuses of this block:
 
@@ -329,8 +330,8 @@ and the record waits for it. ``STATUS.SWEEP`` is high while it runs.
 
 Every reset starts the same clear. Until it has ended no descriptor is
 fetched and the block is not quiet, so a Q-Channel request in that time is
-denied. As in the engine, the block leaves reset in Q_STOPPED with its unit
-clocks off, so the reset clear runs once the block has passed Q_EXIT.
+denied. As in the engine, the block leaves reset in Q_STOPPED, so the reset
+clear runs once the block has passed Q_EXIT.
 
 No scalar word, blinded scalar word or TRNG word ever appears on AXI write
 data, in a completion record or on an APB read.
@@ -340,12 +341,13 @@ Constant time
 
 For one curve and one set of flags, every ``EC_MUL`` that passes its point
 checks has the same record product counts and presents the same sequence of
-AXI transactions up to the store, and all of them that end ``OK`` take the same number of
-cycles from the descriptor fetch request to the record, whatever the scalar
-and the point, as long as the memory answers with a fixed latency and the
-TRNG never makes the block wait. A ``POINT_INFINITY`` result skips the
-store, and its record comes earlier by exactly the time of that store. The
-same holds for ``EC_ADD`` and ``EC_CHECK`` jobs that pass their point checks.
+AXI transactions up to the store, and all of them that end ``OK`` take the
+same number of cycles from the descriptor fetch request to the record,
+whatever the scalar and the point, as long as the memory answers with a fixed
+latency and the TRNG never makes the block wait. A ``POINT_INFINITY`` result
+skips the store, and its record comes earlier than an ``OK`` record by the
+same number of cycles in every such job of one curve and flag set. The same
+holds for ``EC_ADD`` and ``EC_CHECK`` jobs that pass their point checks.
 
 Power
 -----

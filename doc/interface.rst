@@ -34,7 +34,8 @@ Ports
    * - ``test_en``
      - in
      - 1
-     - Scan-test enable, forces every clock gate open.
+     - Scan-test enable. Holds every clock gate open, in Q_STOPPED too. In
+       functional operation it may change only while ``clk`` is stopped.
    * - ``paddr``
      - in
      - 12
@@ -113,10 +114,12 @@ Firmware sets up a ring while it is disabled (descriptor base, completion
 base, size), enables it, writes descriptors at consecutive indices and writes
 the index after the last one to the ring's producer register. A ring has work
 while its producer index differs from its consumer index. The scheduler picks
-rings with work round-robin, fetches the descriptor at the consumer index and
-runs it. When the job's completion record has been written and its write
-response has returned, the consumer index advances by one (modulo the ring
-size), the ring's DONE status bit is set, and the next job may start.
+rings with work round-robin, starting after the ring served last, fetches the
+descriptor at the consumer index and runs it. After reset, ring 0 counts as
+the ring served last. When the job's completion record has been written and
+its write response has returned, the consumer index advances by one (modulo
+the ring size), the ring's DONE status bit is set, and the next job may
+start.
 
 A descriptor is consumed exactly once, whatever its outcome. Every fetched
 descriptor gets exactly one completion record at its own index, unless a reset
@@ -174,8 +177,9 @@ Global registers
      - ``STATUS``
      - RO
      - [0] ``SWEEP``: a scratchpad sweep runs (the reset sweep included).
-       [1] ``BUSY``: a job runs. [3:2] ring of the running job, 0 when none
-       runs. Readable by every access.
+       [1] ``BUSY``: a job is open, from the cycle its fetch is requested to
+       the edge at which ``CONS`` advances. [3:2] ring of that job, 0 when
+       none is open. Readable by every access.
    * - 0x00C
      - ``IRQ_SUMMARY``
      - RO
@@ -187,8 +191,8 @@ Global registers
      - [31:0] cycles a routine waits for one TRNG word before the job ends
        with ``ENTROPY_TIMEOUT``. 0 waits forever. Resets to 0. Readable by
        every access, written only by a secure access (a non-secure write gives
-       ``pslverr``). A job uses the value the register had when the job
-       started computing.
+       ``pslverr``). A write while a job is open may apply to that job or
+       only to later ones.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -333,8 +337,10 @@ is free: either ``ENABLE`` is cleared and nothing is fetched, or the job
 gets one ``ABORTED`` record, with or without a descriptor read. An
 ``ABORTED`` record carries the product counts of the work that ran, or 0.
 
-In every case ``ENABLE`` is then 0 and the ring's remaining descriptors are
-untouched. A doorbell write during an abort is recorded as usual.
+In every case the abort clears ``ENABLE`` and leaves the ring's remaining
+descriptors untouched. A ``CTRL`` write that sets ``ENABLE`` while an aborted
+job drains takes effect, and the ring's next descriptor is fetched after the
+``ABORTED`` record. A doorbell write during an abort is recorded as usual.
 
 Descriptor
 ----------
@@ -553,7 +559,8 @@ Completion record
 -----------------
 
 The record is 16 bytes at ``CPL_BASE + 16*index``, two little-endian 64-bit
-words, written as one AXI beat.
+words, written as one AXI beat. The record's AW is issued after every write
+response of the job's store has returned.
 
 .. list-table::
    :header-rows: 1
@@ -574,11 +581,13 @@ words, written as one AXI beat.
    * - 0
      - 9
      - ``bus_write``
-     - With ``BUS_ERROR``: 1 if the error was on a write.
+     - With ``BUS_ERROR``: 1 if the error was on a write. 0 with every other
+       status.
    * - 0
      - 11:10
      - ``bus_resp``
-     - With ``BUS_ERROR``: the first error response (2 SLVERR, 3 DECERR).
+     - With ``BUS_ERROR``: the first error response (2 SLVERR, 3 DECERR). 0
+       with every other status.
    * - 0
      - 25:16
      - ``index``
@@ -681,9 +690,8 @@ Status codes
      - The job was aborted before its commit point.
 
 A bus error on the descriptor fetch gives a record with ``BUS_ERROR`` at the
-descriptor's index. A bus error on a load ends the job after the load, and on
-the store after every response has returned. A bus error on the record write
-itself sets ``ERROR`` and halts the ring.
+descriptor's index. A bus error on a load ends the job after the load. A bus
+error on the record write itself sets ``ERROR`` and halts the ring.
 
 AXI4 manager
 ------------
@@ -717,10 +725,10 @@ Key slots
 
 The engine holds eight key slots that no bus can read. A slot is filled only
 by ``KEY_LOAD`` from the key manager and emptied by ``ZEROIZE``, by a failed
-or aborted ``KEY_LOAD`` and by reset. Each slot is either empty or holds one
-RSA key or one EXP key (a modulus and a secret exponent). Decode keeps a copy
-of every slot's type, s, prime flag and, for RSA, the bit length of e, so
-its checks read no key word.
+``KEY_LOAD`` and by reset (for an abort see `Key-manager stream`_). Each slot
+is either empty or holds one RSA key or one EXP key (a modulus and a secret
+exponent). Decode keeps a copy of every slot's type, s, prime flag and, for
+RSA, the bit length of e, so its checks read no key word.
 
 Slot layouts
 ~~~~~~~~~~~~
@@ -784,9 +792,9 @@ the header in layout order, one 64-bit word per transfer:
      - Rule
    * - ``km_req``
      - High while a ``KEY_LOAD`` job can take words, from after decode until
-       the last expected word is taken or the load fails. It falls at most
-       four cycles after an abort write ends its access phase, and words
-       taken in those cycles are dropped. It falls after a format error and
+       the last expected word is taken or the load fails. It is low from
+       the fourth cycle after the access phase of an abort write, and words
+       taken before then are dropped. It falls after a format error and
        while ``rst_n`` is low, and it stays low until the reset sweep has
        ended.
    * - ``km_valid``, ``km_data``, ``km_last``
@@ -808,9 +816,11 @@ The load checks run as the words arrive:
 
 A ``KEY_LOAD`` marks its slot empty before it takes the first word. It writes
 the header and marks the slot full only after the last word has passed every
-check. On ``KEY_FORMAT`` or an abort the slot is swept (128 cycles) and left
-empty before the record is written. A ``KEY_LOAD`` into a full slot replaces
-its key. The record of a ``KEY_LOAD`` carries zero product counts.
+check. On ``KEY_FORMAT``, or an abort after ``km_req`` has risen, the slot is
+swept (128 cycles) and left empty before the record is written. An
+``ABORTED`` ``KEY_LOAD`` or ``ZEROIZE`` leaves its slot either unchanged or
+empty. A ``KEY_LOAD`` into a full slot replaces its key. The record of a
+``KEY_LOAD`` carries zero product counts.
 
 Key firewall
 ~~~~~~~~~~~~
@@ -826,8 +836,8 @@ written.
 
 ``ZEROIZE`` marks the named slot empty and clears its 256 words in 128
 cycles, or with ``ALL`` marks every slot empty and clears the whole vault in
-1,024 cycles. Its record follows the sweep. An abort of a ``ZEROIZE`` lets
-the sweep finish before the ``ABORTED`` record.
+1,024 cycles. Its record follows the sweep. An abort of a ``ZEROIZE`` never
+cuts its sweep short.
 
 Random words
 ------------
@@ -891,9 +901,10 @@ fixed by the descriptor:
    * - In a prime EXP slot with ``BLIND``
      - 64(s + 1), on x + r(N - 1) with r a TRNG word with bits 63 and 0 set
 
-0^0 is 1, with and without ``BLIND``. The job's cycle count and product
-counts depend only on the opcode, flags, ``bits``, ``ebits`` and the memory
-and TRNG timing, never on the base, the exponent or the modulus.
+0^0 is 1, with and without ``BLIND``. Every result is below N, so a slot
+modulus of 1 gives 0. The job's cycle count and product counts depend only
+on the opcode, flags, ``bits``, ``ebits`` and the memory and TRNG timing,
+never on the base, the exponent or the modulus.
 
 RSA private operation
 ---------------------
@@ -940,7 +951,6 @@ no work has its clock stopped. From 32 cycles after a completion record's
 write response, with no further job, every gated clock is off. The host
 and power control run on ``clk`` and hold every register still in that
 time, except where an APB write or a change of ``qreqn`` acts on them.
-``test_en`` holds every gate open.
 
 The Q-Channel lets the SoC power controller stop the block's clock.
 ``qreqn`` is asynchronous and passes through a two-flop synchronizer.
@@ -956,8 +966,9 @@ The Q-Channel lets the SoC power controller stop the block's clock.
    * - Q_STOPPED
      - 0
      - 0
-     - The state after reset. No job starts and every gated clock is off.
-       With ``qreqn`` high the block moves to Q_EXIT.
+     - The state after reset. No job starts, and every gated clock is off
+       unless ``test_en`` is high. With ``qreqn`` high the block moves to
+       Q_EXIT.
    * - Q_EXIT
      - 0
      - 0
@@ -999,10 +1010,11 @@ from Q_STOPPED as before. ``qreqn`` must stay low while ``clk`` is stopped.
 Reset
 -----
 
-A reset of the block drops every job without a completion record, disables
-every ring, sets every ring register to its reset value (``PROD``, ``CONS``,
-the bases, ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` to 0, ``SIZE`` to 2,
-phase 1), ``ENTROPY_TIMEOUT`` to 0, empties every key slot, clears every
+One rising edge of ``clk`` with ``rst_n`` low is a full reset. A reset of
+the block drops every job without a completion record, disables every ring,
+sets every ring register to its reset value (``PROD``, ``CONS``, the bases,
+``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` to 0, ``SIZE`` to 2, phase 1),
+``ENTROPY_TIMEOUT`` to 0, empties every key slot, clears every
 arithmetic unit buffer and starts the reset sweep, which clears all four
 scratchpad banks in 1,024 cycles. The block leaves reset in Q_STOPPED, so
 the reset sweep starts once the block has passed Q_EXIT. Until the reset

@@ -746,14 +746,14 @@ the platform's model and the wrapper's behavioral model, and a read of the
 
 * The reset check runs the netlist in Icarus with the platform's RVT cell
   models and ``empty.v``. Every flop starts from X. ``rst_n`` is held low
-  for 16 cycles, the length the top-level testbench uses, because the
-  interface note gives no minimum. In the last reset cycle every control
-  output must be known and at the value the interface note gives for
-  reset: ``pready``, ``pslverr``, every AXI valid and ready, ``km_req``,
-  ``km_ready``, ``trng_ready``, ``qacceptn``, ``qdeny`` and ``irq`` low,
-  and ``qactive`` high, because the reset sweep has not run and the block
-  is not quiet. In the first cycle after reset they must still be known.
-  A single X fails the check (``gls_reset``).
+  for 16 cycles, the length the top-level testbench uses. A reset of one
+  edge, which the interface note allows, is not run at gate level. In the
+  last reset cycle every control output must be known and at the value the
+  interface note gives for reset: ``pready``, ``pslverr``, every AXI valid
+  and ready, ``km_req``, ``km_ready``, ``trng_ready``, ``qacceptn``,
+  ``qdeny`` and ``irq`` low, and ``qactive`` high, because the reset sweep
+  has not run and the block is not quiet. In the first cycle after reset
+  they must still be known. A single X fails the check (``gls_reset``).
 * For Verilator, Yosys reads the cell libraries with
   ``read_liberty -ignore_miss_func``, flattens the netlist into the cell
   functions and writes it out. Every net except the ports and the flop

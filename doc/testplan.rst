@@ -638,9 +638,13 @@ of ``rpk_tb``, which also watch every other test.
        ``MODEXP_SEC``, ``KEY_LOAD``, ``RSA_CRT_PRIV``, ``ZEROIZE``), each
        followed by 332 idle cycles with APB reads only. After each job the
        toggle monitor must have opened exactly one idle window of at least
-       284 cycles with no gated clock edge. Then ``test_en`` is held high for
-       100 cycles, in which every gated clock must have 100 edges, and a
-       ``MODMUL`` after it must be right and leave an idle window again.
+       284 cycles with no gated clock edge. Then a granted request reaches
+       Q_STOPPED, and ``test_en`` is raised with ``dut_clk`` stopped. After
+       the restart every gated clock must have 100 edges in 100 cycles, with
+       the block still in Q_STOPPED. ``test_en`` is lowered with the clock
+       stopped again, and after the restart no gated clock may run for 100
+       cycles. No output port may change in either stop. After the release a
+       ``MODMUL`` must be right and leave an idle window again.
    * - ``gate_modexp``
      - 84
      - ``MODEXP_PUB`` with e = 5 at 64, 256, 1,024 and 2,048 bits and eight
@@ -1922,34 +1926,43 @@ record, or it waits unfetched with ``CONS`` unchanged.
        Q_REQUEST is taken as the cycle before the answer, as in
        ``qch_request_race``, and every offset must be hit.
 
-Points where the note gives no outcome are not tested, because a test
-would have to choose one. We list them as gaps:
+A point where the note gives no outcome is not tested, because a test
+would have to choose one. We list it as a gap:
 
-* A ``CTRL`` write that sets ``ENABLE`` while an aborted job drains, before
-  its ``ABORTED`` record. The note says ``ENABLE`` is 0 "in every case",
-  but not whether the write survives the record. In one probe run on this
-  build, which is not in the list, it survived and the ring's next
-  descriptor ran after the record.
 * How soon ``trng_ready`` falls after an abort ends a TRNG wait. The note
-  bounds ``km_req`` by four cycles but gives no bound for the TRNG port, so
-  ``trng_wait`` checks ``trng_ready`` only after the ``ABORTED`` record.
-* The cycle in which a job starts computing, which decides the
-  ``ENTROPY_TIMEOUT`` value it uses. ``trng_wait`` writes the register
-  only during a wait, well after that cycle.
-* ``test_en`` high in Q_STOPPED, where the note stops every gated clock
-  and ``test_en`` holds every gate open.
-* Whether the record's AW waits for the write responses of an ``OK``
-  store. The job order puts the store first, and the note says that a
-  store with a bus error ends after every response. The ring-order
-  checker asserts inside the block that a RECORD command goes to a DMA
-  with nothing outstanding (``a_record_alone``), but no test checks the
-  order at the AXI port.
-* A ``KEY_LOAD`` or ``ZEROIZE`` aborted before its descriptor arrives,
-  which cannot know its slot, although the note says an aborted load is
-  swept and an aborted ``ZEROIZE`` finishes its sweep.
+  gives the cycle from which ``km_req`` is low but no bound for the TRNG
+  port, so ``trng_wait`` checks ``trng_ready`` only after the ``ABORTED``
+  record.
+
+``trng_wait`` is stricter than the note. It writes ``ENTROPY_TIMEOUT``
+during a wait and requires the running job to keep its old value, which
+this build does, while the note lets such a write apply to that job as
+well. A design that applies it would fail the test.
 
 These points have an outcome in the note but no test of their own:
 
+* A ``CTRL`` write that sets ``ENABLE`` while an aborted job drains, before
+  its ``ABORTED`` record. In one probe run on this build, which is not in
+  the list, the write took effect and the ring's next descriptor ran after
+  the record.
+* The record's AW after every write response of an ``OK`` store. The
+  ring-order checker asserts inside the block that a RECORD command goes to
+  a DMA with nothing outstanding (``a_record_alone``), but no test checks
+  the order at the AXI port.
+* A ``KEY_LOAD`` or ``ZEROIZE`` aborted before its descriptor arrives.
+  ``zeroize`` and ``secret_stress`` accept a slot either unchanged or empty
+  after an aborted ``ZEROIZE``, and ``secret_stress`` also after an aborted
+  ``KEY_LOAD`` that took no word, but no test aims an abort at that point.
+* A reset of one edge during a job. ``reset`` resets an idle block with
+  one edge, and the shortest reset during a job is two cycles (``reset``,
+  ``reset_ports``).
+* The first pick after reset with several rings ready, which starts at
+  ring 1.
+* ``STATUS.BUSY`` in the first and last cycle of a job. ``rings`` reads it
+  during a job, and the helpers read it to wait for an idle block.
+* The cycle from which ``km_req`` is low after an abort write. ``key_load``
+  checks it to within four cycles, not to the cycle.
+* ``MODEXP_SEC`` on an EXP slot whose modulus is 1. No key file holds one.
 * An ``IRQ_ENABLE`` write in the cycle of a status event. ``irq`` follows
   the OR of both one cycle later, and ``rings`` checks only the masking.
 * An abort after the commit point of a job whose record write then fails,
@@ -2064,16 +2077,15 @@ Known issues and gaps
   jobs do not overlap, but not the round-robin choice itself.
 * In ``secret_stress`` an aborted ``KEY_LOAD`` or ``ZEROIZE`` whose
   descriptor was read, but which took no key word, leaves its slots unsure,
-  as the key tests read the interface note (see section Key slots). Such a
-  slot is predicted empty or unchanged, a later job on it must give the
-  status of one of the two, and its record then settles every slot of that
-  abort. Until then the vault check accepts a swept slot or the old key.
-* ``secret_stress`` changes ``ENTROPY_TIMEOUT`` only between epochs, when
-  no job is open, because a job uses the value it started computing with
-  and the port does not show that cycle. It injects no bus errors and uses
-  no key with a wrong dp, whose ``BLIND`` result the model cannot predict.
-  The product counts of its slot jobs are checked only against the ladder
-  bound.
+  as the interface note allows (see section Key slots). Such a slot is
+  predicted empty or unchanged, a later job on it must give the status of
+  one of the two, and its record then settles every slot of that abort.
+  Until then the vault check accepts a swept slot or the old key.
+* ``secret_stress`` changes ``ENTROPY_TIMEOUT`` only between epochs, when no
+  job is open, because a write while a job is open may apply to that job or
+  only to later ones. It injects no bus errors and uses no key with a wrong
+  dp, whose ``BLIND`` result the model cannot predict. The product counts of
+  its slot jobs are checked only against the ladder bound.
 * The secret exponentiation and RSA tests have their own gaps, listed in
   section Secret exponentiation and RSA tests.
 * ``irq_race`` and ``doorbell_race`` cannot see a status bit or ``CONS``
@@ -2146,7 +2158,7 @@ every test of the list, not only in these.
        After each error the record is ``KEY_FORMAT``, the slot is swept
        (256 zero words) and a job on it gets ``SLOT_EMPTY``. The engine must
        take exactly the stream prefix the rules allow, and ``km_req`` must
-       be low in the cycle after the abort write's access phase. After the
+       fall within four cycles of the end of the abort write. After the
        reset, a stream is offered through the reset sweep and no word may be
        taken, and the whole vault must read zero. ``km_valid`` gaps are
        random (rate 20 to 100 percent, 5 percent for the abort and reset
@@ -2204,15 +2216,16 @@ Choices where the interface note is silent:
   may stop taking words at once or later. The tests require only that it
   takes a prefix of the stream, no more words than the stream shape
   allows, and at least the offending word.
-* An abort that lands before a ``ZEROIZE`` has decoded may leave the slots
-  as they were. After an aborted ``ZEROIZE`` each slot it names must be
-  either swept and empty or untouched and full, and a job on it must agree.
-  A partly swept slot fails.
-* A ``KEY_LOAD`` aborted before its first word may leave the slot as it
-  was, so the tests abort only after at least one word was taken.
 * Words of a slot beyond the layout of a newly loaded key are not required
   to be zero, and are not checked.
 * ``ZEROIZE`` runs no product, so its record must carry zero counts.
+
+The interface note lets an aborted ``KEY_LOAD`` or ``ZEROIZE`` leave its
+slot either unchanged or empty. After an aborted ``ZEROIZE`` each slot it
+names must be either swept and empty or untouched and full, and a job on it
+must agree. A partly swept slot fails. The tests abort a ``KEY_LOAD`` only
+after at least one word was taken, when ``km_req`` has risen, so its slot
+must be swept and empty.
 
 Known issues and gaps of the key tests:
 

@@ -52,10 +52,10 @@ hang.
   and operand check.
 - Eight hardware-only key slots (RSA and EXP layouts with a header word),
   loaded only from the key-manager port with its length, `km_last`, parity
-  and top-word checks, and cleared by `ZEROIZE`, by a failed or aborted load
-  and by reset. Decode checks privilege, slot state, type and size before
-  any key word is read, and key words reach only the arithmetic units' own
-  buffers.
+  and top-word checks, and cleared by `ZEROIZE`, by a failed load, by a load
+  aborted after `km_req` has risen and by reset. Decode checks privilege,
+  slot state, type and size before any key word is read, and key words reach
+  only the arithmetic units' own buffers.
 - `MODEXP_SEC` on a Montgomery ladder with `mont0` making R0 and `mont1`
   R1, where the exponent bit selects only the B sources. The exponent comes
   from memory or from an EXP slot. `BLIND` on a prime EXP slot adds
@@ -304,12 +304,14 @@ weakness. A failing test that is listed as a known issue carries
   in the branch figure.
 - The equivalence route of the mutant runner describes the scratchpad
   without its key port, so a scratchpad row could not use it. No row does.
-- The interface note gives no outcome for a `CTRL` write that sets
-  `ENABLE` while an aborted job drains, for how soon `trng_ready` falls
-  after an abort, for `test_en` in Q_STOPPED, for the record's AW against
-  the write responses of an OK store, or for a `KEY_LOAD` or `ZEROIZE`
-  aborted before decode. No test checks these (test plan, section Requests
-  that meet).
+- The interface note gives no outcome for how soon `trng_ready` falls
+  after an abort. No test checks it, nor the note's outcome for a `CTRL`
+  write that sets `ENABLE` while an aborted job drains, for the record's AW
+  against the write responses of an OK store at the AXI port, or for a
+  `KEY_LOAD` or `ZEROIZE` aborted before its descriptor arrives (test plan,
+  section Requests that meet). `trng_wait` requires an `ENTROPY_TIMEOUT`
+  write during a wait to leave the running job's value alone, while the
+  note lets it apply to that job as well.
 - `error_stress` accepts each output byte of a store that met a bus error
   as either the fill or the result's byte, because the interface note does
   not say whether the store goes on after the first error response. It
