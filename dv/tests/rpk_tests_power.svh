@@ -509,6 +509,10 @@ class rpk_tests_power extends rpk_tests_keys;
     logic [7:0] status;
     int windows_before;
     longint unsigned edges[rpk_pkg::NumGates];
+    longint unsigned design_edges;
+    int changes;
+    string first;
+    string moved;
 
     test_start();
     fw_ring_setup(0, 3, 1);
@@ -539,18 +543,43 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("idle_all: ZEROIZE status 0x%02h", status));
     power_hold_idle(windows_before, "ZEROIZE");
 
-    // Scan mode holds every gate open
-    drive_slot();
+    // Scan mode in Q_STOPPED, with test_en moved only while the clock is stopped
+    power_request(1, "idle_all test_en");
+    wait_cycles(PowerGateSettle);
+    design_clock_stop();
     test_en = 1;
+    design_clock_hold(8, changes, first);
+    fw_check(changes == 0, $sformatf(
+             "idle_all: %0d output port changes while test_en rose with the clock stopped, first %s",
+             changes, first));
+    design_clock_start();
     wait_cycles(4);
     power_gate_snapshot(edges);
+    design_edges = dut_clk_edges;
     wait_cycles(100);
+    fw_check(dut_clk_edges - design_edges == 100, $sformatf(
+             "idle_all: %0d design clock edges in 100 cycles", dut_clk_edges - design_edges));
     for (int g = 0; g < int'(rpk_pkg::NumGates); g++)
       fw_check(u_toggle.edges_of(g) - edges[g] == 100, $sformatf(
-               "idle_all: gated clock %s ran %0d times in 100 cycles with test_en high",
+               "idle_all: gated clock %s ran %0d times in 100 cycles of Q_STOPPED with test_en high",
                u_toggle.gate_name(g), u_toggle.edges_of(g) - edges[g]));
-    drive_slot();
+    fw_check(!qacceptn && !qdeny, $sformatf(
+             "idle_all: qacceptn %0d qdeny %0d with test_en high, expected Q_STOPPED", qacceptn,
+             qdeny));
+
+    design_clock_stop();
     test_en = 0;
+    design_clock_hold(8, changes, first);
+    fw_check(changes == 0, $sformatf(
+             "idle_all: %0d output port changes while test_en fell with the clock stopped, first %s",
+             changes, first));
+    design_clock_start();
+    power_gate_snapshot(edges);
+    wait_cycles(100);
+    moved = power_gates_moved(edges);
+    fw_check(moved == "", {"idle_all: gated clocks ran in Q_STOPPED after test_en fell:", moved});
+    power_release("idle_all test_en");
+
     wait_cycles(8);
     fw_post(1, test_random_job(8'(rpk_pkg::OP_MODMUL), 256, 0, 1));
     power_run_idle(1, "MODMUL after test_en");
