@@ -638,12 +638,66 @@ abort ends before its descriptor is fetched. After ``work`` or ``test_en``
 falls a window opens again 32 cycles later.
 Any gated-clock edge inside a window is an error naming the gate. While
 ``rst_n`` is low every gate must be open, so from the second cycle of a
-reset a cycle without an edge on some gate is an error too. The monitor
-also follows every pair step of a ``MODEXP_PUB`` job from its
-handshake to the next handshake, or to the eighth idle cycle of the pair.
-A step with ``step.mont1.en`` low in which ``enable[GATE_MONT1]`` is never
-low is an error. Tests read ``windows``, ``window``, ``window_length``,
-``zero_steps`` and ``edges_of(g)``.
+reset a cycle without an edge on some gate is an error too. Tests read
+``windows``, ``window``, ``window_length`` and ``edges_of(g)``.
+
+The toggle monitor also checks the gate of ``mont1`` in every step of a
+``MODEXP_PUB`` job that leaves ``mont1`` off (``step.mont1.en`` low). It
+samples at each rising edge of ``clk`` before the edge's updates, so a
+sample holds the values of the cycle that the edge ends.
+``enable[GATE_MONT1]`` is combinational and the gate latches it while
+``clk`` is low, so a sample with the enable high is a cycle that ends in a
+``mont1`` clock edge (``test_en`` aside).
+
+A step starts in the cycle of its handshake (``step_valid`` and
+``step_ready`` high) and ends in the cycle before the next handshake or
+before the job's ``RECORD`` command is accepted. The next handshake may open
+``mont1`` by rule, so its cycle belongs to the next step. A zero-digit step
+is a step in which ``mont0`` alone squares S, that is a modular product
+with B = P and both P and the destination in region S (``RegS``). The
+other steps with ``mont1`` off are the conversions and final products of
+the routine.
+
+In every cycle of such a step that comes more than four cycles after the
+last cycle with ``pair_ctl.busy[1]``, ``clear``, ``clearing`` or ``abort``
+high, or with ``rst_n`` low, ``enable[GATE_MONT1]`` must be low. These are
+the terms of the gate's rule, and ``busy[1]`` stays high until the last
+word of ``mont1``'s output pass is written, so the enable must fall four
+cycles after the output pass and stay low to the end of the step. A step
+with the enable high in any later cycle is one error, which gives the
+number of such cycles and the first of them.
+
+An abort ends the job, so a step that a pair abort, a clear or a reset
+meets is not a step of a completed job. It is counted in ``steps_cut`` and
+not checked. Its abort and clear cycles still count as open cycles for the
+steps that follow.
+
+For each zero-digit step the monitor counts the cycles with the enable
+high, and where ``busy[1]`` falls inside the step, the cycles from that
+fall to the enable's fall. The ``NOTE`` lines at the end of every test give
+these counts, and tests read them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Count
+     - Meaning
+   * - ``zero_steps``
+     - zero-digit steps checked
+   * - ``zero_steps_failed``
+     - zero-digit steps with the enable high past the four cycles
+   * - ``zero_cycles``, ``zero_clocked``
+     - cycles of the zero-digit steps, and those with the enable high
+   * - ``zero_clocked_max``
+     - cycles with the enable high in the worst zero-digit step
+   * - ``zero_tail_min``, ``zero_tail_max``, ``zero_tails``
+     - cycles from the fall of ``busy[1]`` to the enable's fall, and the
+       number of zero-digit steps in which ``busy[1]`` fell
+   * - ``other_steps``, ``other_steps_failed``
+     - the other steps with ``mont1`` off, and those that failed
+   * - ``steps_cut``
+     - steps met by an abort, a clear or a reset
 
 The gated units cannot move without a gated-clock edge, but ``rpk_host``
 and ``rpk_pwr`` run on ``clk``. The host idle monitor is bound into

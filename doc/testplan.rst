@@ -645,8 +645,12 @@ of ``rpk_tb``, which also watch every other test.
      - 84
      - ``MODEXP_PUB`` with e = 5 at 64, 256, 1,024 and 2,048 bits and eight
        random exponents of 2 to 300 bits, every result against the model.
-       At least four zero-digit steps must be seen, and ``mont1``'s enable
-       must be low in each.
+       The test recodes each exponent, and its signed-digit weight must
+       equal the model's. The toggle monitor must see exactly one
+       zero-digit step for every zero digit below the last digit position,
+       and on a binary rerun one more for every zero bit below the top one.
+       No step may be met by an abort, and no step with ``mont1`` off may
+       break the monitor's rule for ``mont1``'s enable.
    * - ``clear_abort``
      - 85
      - A 192-bit ``MODEXP_SEC`` with the exponent in memory and a 1,024-bit
@@ -717,13 +721,19 @@ of ``rpk_tb``, which also watch every other test.
        before Q_REQUEST.
 
 The clock-gate part of ``naf_density_part`` comes from the toggle monitor,
-which checks ``mont1``'s enable in every zero-digit step of its 125 jobs.
+which checks ``mont1``'s enable cycle by cycle in every zero-digit step of
+its 125 jobs and prints how many cycles of those steps had it high.
 
 Known issues and gaps in these tests:
 
 * The toggle monitor counts edges of the gated clocks. A flop in a gated
   unit that runs on the free clock, or a flop whose clock runs but whose
   value does not change, is not seen by it.
+* The toggle monitor takes a zero-digit step by its form, a squaring of
+  region S on ``mont0`` alone. Only ``gate_modexp`` compares their number
+  with the exponents. Elsewhere a zero digit issued in another form would
+  be checked as one of the other steps with ``mont1`` off but left out of
+  the zero-digit counts. The rule is checked in ``MODEXP_PUB`` jobs only.
 * The clear monitor reads the unit buffers, the working half and the read
   data of the four scratchpad banks only. The n0' registers, pipeline
   registers and the DMA buffers are not read. The read data is checked at

@@ -563,8 +563,11 @@ class rpk_tests_power extends rpk_tests_keys;
   // step while its first result may still be streaming out
   task test_gate_modexp();
     rpk_model_pkg::rpk_job jobs[$];
+    rpk_model_pkg::rpk_job posted[$];
     int sizes[$] = '{64, 256, 1024, 2048};
     int zero_before = u_toggle.zero_steps;
+    int cut_before = u_toggle.steps_cut;
+    int zero_expected = 0;
     int zero_seen;
 
     test_start();
@@ -581,15 +584,52 @@ class rpk_tests_power extends rpk_tests_keys;
     for (int i = 0; i < 8; i++)
       jobs.push_back(test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), sizes[i%4], $urandom_range(2, 300),
                                      i % 2));
+    posted = jobs;
     test_run_jobs(0, jobs, TestJobTimeout);
     test_wait_idle(TestJobTimeout);
 
+    // Expected zero-digit steps from the exponents. Every digit position
+    // but the last has a squaring, so each zero digit below the last one
+    // is a step, and a binary rerun adds its zero bits below the top one.
+    foreach (posted[i]) begin
+      bit [4103:0] exponent = '0;
+      bit [4103:0] rest;
+      int ebits = int'(posted[i].desc.ebits);
+      int digits[$];
+      int weight = 0;
+      int positions;
+      foreach (posted[i].b[k]) exponent = {exponent[4095:0], posted[i].b[k]};
+      exponent &= ~({4104{1'b1}} << ebits);
+      rest = exponent;
+      while (rest != '0) begin
+        int digit = rest[0] ? (rest[1] ? -1 : 1) : 0;
+        if (digit == 1) rest -= 1;
+        else if (digit == -1) rest += 1;
+        digits.push_back(digit);
+        weight += digit != 0;
+        rest >>= 1;
+      end
+      fw_check(weight == posted[i].predicted.naf_weight, $sformatf(
+               "gate_modexp: %s has signed-digit weight %0d, the model gives %0d",
+               posted[i].name, weight, posted[i].predicted.naf_weight));
+      positions = digits.size() > ebits ? digits.size() : ebits;
+      for (int k = 0; k < positions - 1; k++)
+        if (k >= digits.size() || digits[k] == 0) zero_expected++;
+      if (posted[i].predicted.rerun)
+        for (int k = 0; k < ebits - 1; k++) if (!exponent[k]) zero_expected++;
+    end
+
     zero_seen = u_toggle.zero_steps - zero_before;
-    fw_check(zero_seen >= 4, $sformatf("gate_modexp: only %0d zero-digit steps seen", zero_seen));
-    fw_check(u_toggle.zero_steps_ungated == 0, $sformatf(
-             "gate_modexp: %0d zero-digit steps with mont1 enable never low",
-             u_toggle.zero_steps_ungated));
-    $display("NOTE gate_modexp: %0d zero-digit steps, mont1 enable low in each", zero_seen);
+    fw_check(zero_seen == zero_expected && zero_seen >= 4, $sformatf(
+             "gate_modexp: %0d zero-digit steps seen, %0d expected from the exponents", zero_seen,
+             zero_expected));
+    fw_check(u_toggle.steps_cut == cut_before, $sformatf(
+             "gate_modexp: %0d steps met by an abort, clear or reset", u_toggle.steps_cut - cut_before));
+    fw_check(u_toggle.zero_steps_failed == 0 && u_toggle.other_steps_failed == 0, $sformatf(
+             "gate_modexp: mont1 enable high past its tail in %0d zero-digit and %0d other steps",
+             u_toggle.zero_steps_failed, u_toggle.other_steps_failed));
+    $display("NOTE gate_modexp: %0d zero-digit steps, mont1 clocked in at most %0d cycles of one",
+             zero_seen, u_toggle.zero_clocked_max);
     fw_finish("gate_modexp");
   endtask
 
