@@ -105,7 +105,7 @@ the next step while the pair still holds it back for the previous output
 pass, and a term on ``step_valid`` alone would keep ``mont1`` running through
 a whole zero-digit step of ``MODEXP_PUB`` in that case. With ``step_ready``
 in the term, the enable of ``mont1`` falls four cycles after its output pass
-on every zero digit.
+ends, and it stays low to the end of every zero-digit step.
 
 The instance terms are the clocking rule of the Montgomery pair note,
 section "Clocking", with the reset term covered by the open gates in reset.

@@ -151,10 +151,11 @@ cryptography package, and OpenSSL's libcrypto for the reference model.
 | Constant time, `MODEXP_SEC` at 512 bits, 200 EXP keys and bases | one cycle count | 59,474 cycles in every job | `make test` (`constant_time`, compared across shards), `make cycles` |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`idle_all` and the toggle monitor in every test) |
 | Host and power-control register toggles in the same window | none | none | `make test` (`idle_all` and the host idle monitor in every test) |
-| `mont1` clock enable on every zero digit of `MODEXP_PUB` | low | low in every zero-digit step | `make test` (toggle monitor) |
+| `mont1` clock enable in every zero-digit step of `MODEXP_PUB` | clock-gated on every zero digit: low from four cycles after `mont1`'s output pass to the end of the step | met in every zero-digit step (682,959 in the `naf_density_part` shards, 638 in `gate_modexp`); `mont1` clocked in at most 8 of the 23 cycles of a step at s = 1, 2,727,000 of 15,708,057 zero-digit cycles in all; at most s + 7 cycles of a step at s = 16, 32 and 64 | `make test` (`gate_modexp`, `naf_density_part` and the toggle monitor in every test) |
 
 The figures of the table above come from `make cycles` and `make test` on
-the release 1.0 RTL (commit 7e997f2). Since then the engine's RTL changed
+the release 1.0 RTL (commit 7e997f2), except the `mont1` row, which was
+measured on this build. Since then the engine's RTL changed
 in the scratchpad's scrub and in changes that `make equiv` proves
 equivalent, and `make test` still checks every target on this build.
 
