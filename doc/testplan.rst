@@ -870,6 +870,8 @@ after its start.
 The decode is cut out with ``cutpoint``, so its outputs are free apart from
 these rules: ``valid`` two cycles after ``start``, ``job_t`` held from one
 start to the next, LOAD and STORE commands only, and no ``ABORTED`` status.
+The ``job_t`` registers have no reset and may load at a reset edge, so the
+rule leaves them free in the first cycle after a reset.
 Every decode outcome and every timing of the key port, sequencer and sweeps
 is therefore covered, the slot checks included.
 

@@ -295,17 +295,23 @@ module rpk_ring_ghost
   logic decode_held;
   logic decode_start_q;
   logic decode_start_q2;
+  logic decode_job_known_q;  // decode_job_q was sampled out of reset
   job_t decode_job_q;
 
-  assign decode_held = decode_start_q || (decode_job == decode_job_q);
+  // The job registers have no reset, and at a reset edge they load whenever
+  // the scheduler's start flop still holds a 1 from before the reset. The
+  // first cycle after a reset therefore has no held job to compare with.
+  assign decode_held = !decode_job_known_q || decode_start_q || (decode_job == decode_job_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      decode_start_q  <= 1'b0;
-      decode_start_q2 <= 1'b0;
+      decode_start_q     <= 1'b0;
+      decode_start_q2    <= 1'b0;
+      decode_job_known_q <= 1'b0;
     end else begin
-      decode_start_q  <= decode_start;
-      decode_start_q2 <= decode_start_q;
+      decode_start_q     <= decode_start;
+      decode_start_q2    <= decode_start_q;
+      decode_job_known_q <= 1'b1;
     end
     decode_job_q <= decode_job;
   end
