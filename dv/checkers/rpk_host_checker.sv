@@ -202,10 +202,11 @@ module rpk_host_checker
       end else if (sweep_busy) begin
         sweep_busy_seen_q <= 1'b1;
       end
-      if (fetch_accept) begin
-        fetched_q   <= 1'b1;
-        nonsecure_q <= cmd.nonsecure;
-      end
+      if (fetch_accept) fetched_q <= 1'b1;
+
+      // An abort can withdraw the FETCH before it is accepted, and the job
+      // still ends with a record, so its security is taken as presented.
+      if (fetch_present) nonsecure_q <= cmd.nonsecure;
 
       if (record_rise) records_q <= records_q + 2'd1;
 
