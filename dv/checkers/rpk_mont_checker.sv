@@ -91,10 +91,12 @@ module rpk_mont_checker
   end
 
   // OPERAND ISOLATION
+  // The input registers have no reset and may load at a reset edge, so a
+  // reset cycle counts as computing.
   logic computing_q;
 
   always_ff @(posedge clk) begin
-    computing_q <= computing;
+    computing_q <= computing || !rst_n;
     if (rst_n && !computing && !computing_q) begin
       for (int k = 0; k < 5; k++)
       assert (mul_inputs[k] == '0)
