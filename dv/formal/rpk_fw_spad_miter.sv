@@ -173,8 +173,11 @@ module rpk_fw_spad_miter
 
   assign seq_vault_req = seq_req && seq_addr[SpadAw-1];
 
+  // Cleared in reset like the scratchpad's own read pipe, which drops a read
+  // granted before the reset.
   always_ff @(posedge clk) begin
-    seq_vault_pipe_q <= {seq_vault_pipe_q[PortReadLat-2:0], seq_vault_req};
+    if (!rst_n) seq_vault_pipe_q <= '0;
+    else seq_vault_pipe_q <= {seq_vault_pipe_q[PortReadLat-2:0], seq_vault_req};
   end
 
   // EQUAL OUTPUTS
