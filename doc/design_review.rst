@@ -587,8 +587,8 @@ integrated, and are kept here because they changed a rule or the design.
      - low
      - The sequencer leaves reset in a boot state and pulses the clear one
        cycle later, so no unit sees it while in reset.
-     - ``a_clearing_follows`` of ``rpk_ecc_alu_checker`` and
-       ``clear_one_cycle`` of ``rpk_ecc_rf_checker`` in every top-level
+     - ``a_clear_low_in_reset`` of ``rpk_ecc_alu_checker`` and
+       ``clear_low_in_reset`` of ``rpk_ecc_rf_checker`` in every top-level
        test.
    * - E7
      - An identity result skipped its two export products, so a

@@ -208,7 +208,8 @@ the engine decode's slot table.
      - No two writers on one word in a cycle. From the first clear on,
        every unit read against a shadow copy kept from the write ports.
        ``clearing`` exactly one cycle after ``clear``
-       (``clear_one_cycle``, E6). DMA grant and read latency.
+       (``clear_one_cycle``), and ``clear`` low from the second reset edge
+       on (``clear_low_in_reset``, E6). DMA grant and read latency.
    * - ``rpk_ecc_mul_checker``
      - ``rpk_ecc_mul``
      - ``out_ready`` of both ``rpk_mont`` instances tied high (E2). No ready
@@ -223,7 +224,8 @@ the engine decode's slot table.
        Fixed latency of each command, done in order. Reads, writes and
        scalar words owned by a command and in order. Quiet after an abort,
        clear only when idle, ``clearing`` one cycle after ``clear``
-       (``a_clearing_follows``, E6).
+       (``a_clearing_follows``), and ``clear`` low from the second reset
+       edge on (``a_clear_low_in_reset``, E6).
    * - ``rpk_ecc_seq_checker``
      - ``rpk_ecc_seq``
      - The register hazard rule rebuilt from the unit ports
@@ -253,6 +255,13 @@ the engine decode's slot table.
      - ``rpk_mont``
      - Quotient, T below 2N, output below N, operand isolation and port
        sharing of each multiplier, and its output FIFO against a queue.
+
+No rule of the four ``rpk_ecc_*`` checkers compares a sample taken at or
+before a reset edge with a later one. A reset edge samples the inputs of a
+unit before they are reset, and the unit clocks stay off in Q_STOPPED, so a
+unit checker's next sample can come many cycles later, after Q_EXIT. In
+that first sample after reset, a rule that looks back uses the reset values
+or is not checked.
 
 Building and running
 --------------------

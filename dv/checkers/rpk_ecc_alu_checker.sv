@@ -210,7 +210,13 @@ module rpk_ecc_alu_checker
   else $error("ecc alu command with curve %0d and s = %0d", curve, words);
 
   a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(curve) && $stable(words))
+  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(
+      rst_n
+  ) |-> $stable(
+      curve
+  ) && $stable(
+      words
+  ))
   else $error("ecc alu curve or s changed during a command");
 
   a_ready_quiet :
@@ -272,9 +278,23 @@ module rpk_ecc_alu_checker
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !busy || abort)
   else $error("ecc alu clear during a command");
 
+  // The first sample after reset expects clearing at its reset value,
+  // because the reset edge samples clear before it is reset and the unit
+  // clock may stay off from that edge until Q_EXIT. From the second reset
+  // edge on, clear comes from reset state and must be low.
+  /* verilator lint_off PROCASSINIT */  // low from power-up, before any edge
+  logic reset_seen_q = 1'b0;  // the previous sample was in reset
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
   a_clearing_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) clearing == $past(clear))
+  assert property (@(posedge clk) disable iff (!rst_n) clearing == $past(rst_n && clear))
   else $error("ecc alu clearing does not follow clear");
+
+  a_clear_low_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !clear)
+  else $error("ecc alu clear high in reset");
 
 endmodule
 

@@ -50,9 +50,9 @@ module rpk_ecc_mul_checker
   busy_from_accept_1 :
   assert property (accept[1] |-> busy[1]);
   done_while_busy_0 :
-  assert property (done[0] |-> $past(busy[0]));
+  assert property (done[0] |-> $past(rst_n && busy[0]));
   done_while_busy_1 :
-  assert property (done[1] |-> $past(busy[1]));
+  assert property (done[1] |-> $past(rst_n && busy[1]));
 
   // CLEAR
   logic [LenW-1:0] clear_left;
@@ -95,7 +95,10 @@ module rpk_ecc_mul_checker
       end
       plain_open <= '0;
       started    <= '0;
-      if (!rst_n) next_ticket <= 0;
+      if (!rst_n) begin
+        next_ticket   <= 0;
+        newest_ticket <= '{default: 0};
+      end
     end else begin
       for (int u = 0; u < Units; u++) begin
         automatic int unsigned size = queue_size[u];

@@ -97,8 +97,20 @@ module rpk_ecc_rf_checker
   end
 
   // CLEAR
+  // The first sample after reset expects clearing at its reset value,
+  // because the reset edge samples clear before it is reset and the unit
+  // clock may stay off from that edge until Q_EXIT. From the second reset
+  // edge on, clear comes from reset state and must be low.
+  /* verilator lint_off PROCASSINIT */  // low from power-up, before any edge
+  logic reset_seen_q = 1'b0;  // the previous sample was in reset
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
   clear_one_cycle :
-  assert property (clearing == $past(clear));
+  assert property (clearing == $past(rst_n && clear));
+  clear_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n && reset_seen_q |-> !clear);
 
   // DMA PORT
   grant_needs_request :
@@ -108,7 +120,7 @@ module rpk_ecc_rf_checker
   read_returns :
   assert property (dma_gnt && !dma_we |-> ##PortReadLat dma_rvalid);
   read_only_after_grant :
-  assert property (dma_rvalid |-> $past(dma_gnt && !dma_we, PortReadLat));
+  assert property (dma_rvalid |-> $past(rst_n) && $past(rst_n && dma_gnt && !dma_we, PortReadLat));
 
 endmodule
 

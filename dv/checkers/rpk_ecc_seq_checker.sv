@@ -266,6 +266,8 @@ module rpk_ecc_seq_checker
     if (!rst_n) begin
       scalar_copy   = '0;
       fill          = 0;
+      ladder_bits   = 0;
+      bit_position  = 0;
       bits_taken    = 0;
       previous_bit  = 1'b0;
       expected_swap = 1'b0;
@@ -402,8 +404,11 @@ module rpk_ecc_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) clear_seen && !sweep_busy |->
       !rf_clearing && !mul_clearing && !alu_clearing && mul_busy == '0 && !alu_busy &&
       scalar_flat == '0 && random_flat == '0 && !swap_bit);
+  // A boot_done already high in the first sample after reset counts as a rise.
   a_boot_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(sweep_boot_done) |-> clear_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_boot_done && !$past(
+      rst_n && sweep_boot_done
+  ) |-> clear_seen);
 
 endmodule
 
