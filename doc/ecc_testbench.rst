@@ -399,6 +399,23 @@ of *Design review*, section Elliptic-curve engine.
        dropped job has no record and no output, and a job runs after the
        rings are set up again.
      - E5, Clearing
+   * - ``ecc_reset_one_edge``
+     - 256, 384, 255 in turn, seeds 90 to 101
+     - The run's first reset holds ``rst_n`` low for one rising edge of
+       ``clk`` alone, with ``qreqn`` low and every flop at a random
+       power-up value (``dv/run_tests.sh`` passes
+       ``+verilator+rand+reset+2`` and the seed, ``make sim`` does not).
+       The bound assertions run from the first cycle after reset. In that
+       cycle the block must be in Q_STOPPED, and an APB write of
+       ``ENTROPY_TIMEOUT`` with its setup phase there must end in its
+       access phase without ``PSLVERR`` and read back. ``ID``, ``STATUS``
+       (``SWEEP`` high, no job) and every register of the four rings but
+       ``ABORT`` must hold their reset values. Once ``qreqn`` has risen, the
+       reset clear must end within 5,000 cycles and leave every
+       register-file word, read register and T and T-N word zero. An
+       ``EC_MUL`` with ``BLIND`` and ``VERIFY``, an ``EC_ADD`` and an
+       ``EC_CHECK`` on random operands follow.
+     - E6, Clearing
    * - ``ecc_qch``
      - 256, seed 51
      - A request 2,000 cycles into an ``EC_MUL`` with ``BLIND`` and

@@ -633,6 +633,7 @@ module rpk_ecc_tb;
   initial begin : main
     process self;
     longint unsigned timeout_arg;
+    int first_edges;
 
     if (!$value$plusargs("T=%s", test_name)) test_name = "";
     void'($value$plusargs("SEED=%d", tb_seed));
@@ -649,7 +650,23 @@ module rpk_ecc_tb;
       finish_test();
     end
 
-    dut_reset(ResetCycles, 1);
+    // First reset
+    // rst_n is low from time 0, so the first rising edge of clk is a reset
+    // edge already. qreqn is set low before that edge, after the Q-Channel
+    // model's own initial value.
+    first_edges = ecc_first_reset_edges(test_name);
+    if (first_edges == 0) begin
+      dut_reset(ResetCycles, 1);
+    end else begin
+      #(DriveSkew);
+      u_qch.qreqn = 0;
+      drive_slot();
+      repeat (first_edges - 1) @(posedge clk);
+      drive_slot();
+      rst_n = 1;
+      mem_rst_n = 1;
+    end
+
     run_ecc_test(test_name);
     finish_test();
   end

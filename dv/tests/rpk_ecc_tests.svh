@@ -517,6 +517,76 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     ecc_finish("reset");
   endtask
 
+  // ONE-EDGE RESET AT POWER-UP
+  // The run's first reset is one rising edge of clk from flops at random
+  // values, with qreqn low (see ecc_first_reset_edges). The block must be in
+  // Q_STOPPED and answer APB from the first cycle after reset, run its reset
+  // clear after Q_EXIT and then run one job of each opcode.
+  task test_reset_one_edge();
+    int curve = test_curve();
+    string tag = test_tag("reset_one_edge");
+    rpk_model_pkg::byte_q_t k, p, q;
+    longint unsigned setup_cycle;
+    longint unsigned elapsed;
+    bit slverr;
+
+    // First cycle after reset, in Q_STOPPED
+    fw_check(qacceptn == 0 && qdeny == 0, $sformatf(
+             "%s: qacceptn %0d qdeny %0d in the first cycle after reset, expected Q_STOPPED",
+             tag,
+             qacceptn,
+             qdeny
+             ));
+    setup_cycle = cycle_now();
+    apb_write(FwRegEntropyTimeout, 32'h0000_1234, 1, slverr);
+    elapsed = cycle_now() - setup_cycle;
+    fw_check(!slverr && elapsed == 2, $sformatf(
+             "%s: APB write with its setup phase in the first cycle after reset took %0d cycles, PSLVERR %0d",
+             tag,
+             elapsed,
+             slverr
+             ));
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'h0000_1234, '1, {tag, ": ENTROPY_TIMEOUT"});
+    fw_read_expect(FwRegId, 0, 0, EccId, '1, {tag, ": ID"});
+    fw_read_expect(FwRegStatus, 1, 0, 32'h1, 32'h3, {tag, ": STATUS in Q_STOPPED"});
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      logic [11:0] zero_regs[$] = '{
+          FwDescBaseLo,
+          FwDescBaseHi,
+          FwCplBaseLo,
+          FwCplBaseHi,
+          FwCtrl,
+          FwProd,
+          FwCons,
+          FwIrqStatus,
+          FwIrqEnable
+      };
+      string name = $sformatf("%s: ring %0d", tag, ring);
+      foreach (zero_regs[i])
+      fw_read_expect(fw_ring_reg(ring, zero_regs[i]), 1, 0, 32'h0, '1, $sformatf(
+                     "%s register 0x%02h", name, zero_regs[i]));
+      fw_read_expect(fw_ring_reg(ring, FwSize), 1, 0, 32'h2, '1, {name, " SIZE"});
+      fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h4, '1, {name, " RING_STATUS"});
+    end
+    fw_write(FwRegEntropyTimeout, 32'h0);
+
+    // Q_EXIT, then the reset clear
+    u_qch.release_request();
+    ecc_wait_idle(EccClearTimeout);
+    test_check_cleared({tag, ": reset clear"});
+
+    // One job of each opcode
+    ecc_setup(EccJobTimeout * 4);
+    ecc_random_scalar(curve, k);
+    ecc_random_point(curve, p);
+    test_one(ecc_mul(curve, EccBlind | EccVerify, k, p, {tag, "_mul"}, 3));
+    ecc_random_point(curve, p);
+    ecc_random_point(curve, q);
+    test_one(ecc_add(curve, p, q, {tag, "_add"}, 7));
+    test_one(ecc_check(curve, p, {tag, "_check"}, 11));
+    ecc_finish(tag);
+  endtask
+
   // Every register-file word and both multipliers' T stores read zero once
   // the clear has ended
   function void test_check_cleared(string where);
@@ -634,6 +704,14 @@ class rpk_ecc_tests extends rpk_ecc_fw;
 
 endclass
 
+// FIRST RESET
+// Rising edges of clk with rst_n low at power-up, or 0 for the bench's
+// ResetCycles. A test with its own first reset starts with qreqn low and
+// raises it itself.
+function automatic int ecc_first_reset_edges(input string name);
+  return (name == "ecc_reset_one_edge") ? 1 : 0;
+endfunction
+
 // DISPATCH
 task automatic run_ecc_test(input string name);
   rpk_ecc_tests tests = new();
@@ -646,6 +724,7 @@ task automatic run_ecc_test(input string name);
     "ecc_qch": tests.test_qch();
     "ecc_idle": tests.test_idle();
     "ecc_reset": tests.test_reset();
+    "ecc_reset_one_edge": tests.test_reset_one_edge();
     "ecc_verify_fault": tests.test_verify_fault();
     "ecc_scoreboard": tests.test_scoreboard();
     default: begin
