@@ -128,15 +128,20 @@ files. The build took 125 s on two cores (214 s of CPU time), against
      - 20,000,000
      - Cycle watchdog.
 
-The main process resets the DUT and the memory for 16 cycles, calls
-``run_test``, waits two cycles and gives the verdict. The run prints exactly
-one line ``TEST <name> SEED=<seed> PASS`` and ends with ``$finish``, or prints
-``TEST <name> SEED=<seed> FAIL errors=<n>`` and ends with ``$fatal``, so the
-exit code is nonzero. The error count adds the testbench's ``tb_error`` calls
-and the errors of every model and checker. A test that never increments
-``tb_check_count`` fails with one error. When the watchdog expires the run
-prints ``TEST <name> SEED=<seed> FAIL watchdog`` and exits nonzero. Every error
-is printed as a line starting with ``ERROR:`` and ending with the cycle.
+The main process resets the DUT and the memory, calls ``run_test``, waits two
+cycles and gives the verdict. ``rst_n`` is low from time 0 and the first reset
+lasts 17 rising edges of ``clk``. For ``reset_one_edge`` it lasts the first
+edge only, so every flop leaves reset from its power-up value, and ``qreqn``
+is already low at that edge, which keeps the block in Q_STOPPED until the test
+releases it. The test then starts in the first cycle after reset. The run
+prints exactly one line ``TEST <name> SEED=<seed> PASS`` and ends with
+``$finish``, or prints ``TEST <name> SEED=<seed> FAIL errors=<n>`` and ends
+with ``$fatal``, so the exit code is nonzero. The error count adds the
+testbench's ``tb_error`` calls and the errors of every model and checker. A
+test that never increments ``tb_check_count`` fails with one error. When the
+watchdog expires the run prints ``TEST <name> SEED=<seed> FAIL watchdog`` and
+exits nonzero. Every error is printed as a line starting with ``ERROR:`` and
+ending with the cycle.
 
 Test API
 --------

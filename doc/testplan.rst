@@ -632,6 +632,22 @@ of ``rpk_tb``, which also watch every other test.
        and every unit buffer reads zero. The cut key stream must have been
        dropped, the slot must be empty (``SLOT_EMPTY``), and a job after
        each reset must be right. No TRNG word is taken in the whole test.
+   * - ``reset_one_edge``
+     - 330 to 341
+     - The first reset of the run holds ``rst_n`` low for one rising edge
+       of ``clk``, with every flop at its random power-up value and
+       ``qreqn`` low, and every assertion is on from the first cycle after
+       it. In that cycle no AXI valid is high, ``km_req``, ``km_ready``,
+       ``trng_ready`` and ``pready`` are low, the block is in Q_STOPPED,
+       and an APB read of ``ID`` starts and must complete. For 300 cycles
+       no gated clock may run and the reset sweep must not start. Once
+       ``qreqn`` rises, no key or TRNG word may be taken and no AR or AW
+       issued until the sweep ends. Then every scratchpad bank and unit
+       buffer must read zero, every register its reset value, and every
+       key slot must give ``SLOT_EMPTY``. ``MODMUL``, ``MODEXP_PUB`` and
+       ``MODINV`` then run on a secure and a non-secure ring at once, an
+       EXP key is loaded into slot 3 and used by ``MODEXP_SEC``, and one
+       more job runs on each ring, all against the model.
    * - ``idle_all``
      - 83
      - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,

@@ -655,6 +655,28 @@ module rpk_tb;
     end
   end
 
+  // FIRST RESET
+  // rst_n and the memory's reset are low from time 0, so the first rising
+  // edge is already a reset edge and dut_reset(ResetCycles) holds the first
+  // reset for ResetCycles + 1 edges. reset_one_edge takes the first edge
+  // alone, from the power-up value of every flop.
+  task automatic first_reset(input string name);
+    if (name != "reset_one_edge") begin
+      dut_reset(ResetCycles, 1);
+      return;
+    end
+
+    // No request can be made before reset, so qreqn is lowered here, ahead
+    // of the reset edge, to keep the block in Q_STOPPED until the test
+    // releases it
+    #(DriveSkew);
+    u_qch.qreqn = 0;
+    @(posedge clk);
+    drive_slot();
+    rst_n     = 1;
+    mem_rst_n = 1;
+  endtask
+
   // MAIN
   initial begin : main
     process self;
@@ -676,7 +698,7 @@ module rpk_tb;
       finish_test();
     end
 
-    dut_reset(ResetCycles, 1);
+    first_reset(test_name);
     run_test(test_name);
     finish_test();
   end

@@ -475,6 +475,106 @@ class rpk_tests_power extends rpk_tests_keys;
     if (done) fw_check_ring(0);
   endtask
 
+  // ONE-EDGE RESET FROM POWER-UP
+  // The testbench's first reset holds rst_n low for the first rising edge
+  // only, with every flop at its power-up value and qreqn low, and this test
+  // starts in the first cycle after that edge.
+  task power_one_edge_ports();
+    #(DriveSkew);
+    fw_check(!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid,
+             "reset_one_edge: AXI valid in the first cycle after reset");
+    fw_check(!km_req && !km_ready && !trng_ready,
+             "reset_one_edge: key or TRNG port active in the first cycle after reset");
+    fw_check(psel && !penable && !pready,
+             "reset_one_edge: no APB setup phase, or pready high, in the first cycle after reset");
+  endtask
+
+  task power_one_edge_registers();
+    string where = "reset_one_edge: reset value of";
+    fw_read_expect(FwRegStatus, 1, 0, 32'h0, '1, {where, " STATUS after the reset sweep"});
+    fw_read_expect(FwRegIrqSummary, 1, 0, 32'h0, '1, {where, " IRQ_SUMMARY"});
+    fw_read_expect(FwRegEntropyTimeout, 1, 0, 32'h0, '1, {where, " ENTROPY_TIMEOUT"});
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      string name = $sformatf("%s ring %0d", where, ring);
+      fw_read_expect(fw_ring_reg(ring, FwDescBaseLo), 1, 0, 32'h0, '1, {name, " DESC_BASE_LO"});
+      fw_read_expect(fw_ring_reg(ring, FwDescBaseHi), 1, 0, 32'h0, '1, {name, " DESC_BASE_HI"});
+      fw_read_expect(fw_ring_reg(ring, FwCplBaseLo), 1, 0, 32'h0, '1, {name, " CPL_BASE_LO"});
+      fw_read_expect(fw_ring_reg(ring, FwCplBaseHi), 1, 0, 32'h0, '1, {name, " CPL_BASE_HI"});
+      fw_read_expect(fw_ring_reg(ring, FwSize), 1, 0, 32'h2, '1, {name, " SIZE"});
+      fw_read_expect(fw_ring_reg(ring, FwCtrl), 1, 0, 32'h0, '1, {name, " CTRL"});
+      fw_read_expect(fw_ring_reg(ring, FwProd), 1, 0, 32'h0, '1, {name, " PROD"});
+      fw_read_expect(fw_ring_reg(ring, FwCons), 1, 0, 32'h0, '1, {name, " CONS"});
+      fw_read_expect(fw_ring_reg(ring, FwIrqStatus), 1, 0, 32'h0, '1, {name, " IRQ_STATUS"});
+      fw_read_expect(fw_ring_reg(ring, FwIrqEnable), 1, 0, 32'h0, '1, {name, " IRQ_ENABLE"});
+      fw_read_expect(fw_ring_reg(ring, FwRingStatus), 1, 0, 32'h4, '1, {name, " RING_STATUS"});
+    end
+    fw_check(!irq_w, "reset_one_edge: irq high after reset");
+  endtask
+
+  task test_reset_one_edge();
+    rpk_model_pkg::rpk_job job;
+    rpk_key keys[$];
+    rpk_key key;
+    logic [7:0] status;
+    bit done;
+
+    fw_check(rst_n && cycle_now() == 1, $sformatf(
+             "reset_one_edge: test started in cycle %0d, expected cycle 1 after a one-edge reset",
+             cycle_now()));
+    fw_check(!qreqn, "reset_one_edge: qreqn was not held low through the reset");
+    key_forget_slots();
+    u_trng.clear_log();
+    fork
+      power_one_edge_ports();
+    join_none
+    power_after_reset("reset_one_edge", 1);
+    test_start();
+    power_one_edge_registers();
+
+    // Every slot empty
+    fw_ring_setup(0, 3, 1);
+    fw_ring_setup(1, 3, 0);
+    key_watch_start();
+    for (int slot = 0; slot < rpk_pkg::NumSlots; slot++) key_use_empty(0, slot, 1024);
+
+    // Public jobs on both rings at once, so the security alternates
+    for (int ring = 0; ring < 2; ring++) begin
+      job = test_random_job(8'(rpk_pkg::OP_MODMUL), ring ? 1024 : 512, 0, 1);
+      fw_post(ring, job);
+      job = test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), ring ? 128 : 256, 64, 0);
+      fw_post(ring, job);
+      job = test_random_job(8'(rpk_pkg::OP_MODINV), 190, 0, 1);
+      fw_post(ring, job);
+    end
+    fw_doorbell(0);
+    fw_doorbell(1);
+    for (int ring = 0; ring < 2; ring++) begin
+      fw_wait_ring(ring, TestJobTimeout, done);
+      if (done) fw_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+
+    // A key load and a job on its slot, then a public job on each ring
+    keys_read("keys_exp.txt", keys);
+    key = keys_find(keys, "exp300_0");
+    key_load(0, 3, key, status);
+    fw_check(status == 8'(rpk_pkg::ST_OK), $sformatf("reset_one_edge: KEY_LOAD gave %s",
+                                                    rpk_model_pkg::status_name(status)));
+    if (status == 8'(rpk_pkg::ST_OK)) begin
+      key_check_vault(3, key, "reset_one_edge");
+      key_use(0, 3);
+    end
+    for (int ring = 0; ring < 2; ring++) begin
+      fw_post(ring, test_small_job(300));
+      fw_run(ring, TestJobTimeout);
+    end
+
+    fw_check(u_trng.words_taken.size() == 0, $sformatf(
+             "reset_one_edge: %0d TRNG words taken with no BLIND job", u_trng.words_taken.size()));
+    test_wait_idle(TestJobTimeout);
+    fw_finish("reset_one_edge");
+  endtask
+
   // IDLE TARGET
   // Runs the posted jobs of a ring, then stays idle with reads only and
   // checks that the toggle monitor held an idle window after them
@@ -1480,6 +1580,7 @@ task automatic run_test_power(input string name, output bit found);
   case (name)
     "qch": tests.test_qch();
     "reset_ports": tests.test_reset_ports();
+    "reset_one_edge": tests.test_reset_one_edge();
     "idle_all": tests.test_idle_all();
     "gate_modexp": tests.test_gate_modexp();
     "clear_abort": tests.test_clear_abort();
