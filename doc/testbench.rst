@@ -632,7 +632,8 @@ The toggle monitor counts rising edges of every gated clock
 after the write response of a completion record and stays open while all
 of these hold:
 
-* no job is open (from an AR to the next record's B response),
+* no job is open (from a FETCH command presented to the DMA, or an AR, to the
+  next record's B response),
 * ``pwr_ctl.work`` is low,
 * no APB write reaches a ring's ``CTRL`` or ``PROD``,
 * no AR or AW is valid, ``rst_n`` is high and ``test_en`` is low.

@@ -1896,6 +1896,30 @@ record, or it waits unfetched with ``CONS`` unchanged.
        once after ``ENABLE`` is set again. Every offset must be hit. On this
        build a write up to one cycle after the update stops the fetch, and
        every write after a doorbell comes too late to stop it.
+   * - ``abort_fetch_security``
+     - 318, 418
+     - One ring runs a 256-bit ``MODMUL`` while a ring of the other
+       security has two jobs waiting, at a fixed 4-cycle memory. An
+       ``ABORT`` of the waiting ring is aimed from the first job's record
+       AW so that its access phase falls from the B handshake of that
+       record to 8 cycles after it, one job per offset, with the secure
+       ring first and then the non-secure ring first. The race monitor
+       gives the B handshake. Up to the cycle after the handshake the first
+       job is open, so the abort must only clear ``ENABLE``. Later it may
+       also give one ``ABORTED`` record at the waiting ring's index, with or
+       without a descriptor read, and a descriptor read before the abort
+       must give that record. The record and any descriptor read must
+       carry the waiting ring's ``AxPROT``. In every case ``ENABLE`` and
+       ``ACTIVE`` are clear, ``CONS``, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and
+       ``irq`` follow the outcome, the first job's record is right and the
+       next descriptor is not read. Once the ring is enabled again its
+       remaining jobs run once each against the model, and a
+       ``MODEXP_PUB`` on each ring ends the test. Every offset must be hit,
+       and each order must reach an ``ABORTED`` record without a
+       descriptor read. On this RTL an abort up to 2 cycles after the
+       handshake only clears ``ENABLE``, one 3 to 6 cycles after it gives
+       the record without a descriptor read, and one 7 or 8 cycles after it
+       gives the record after the read.
    * - ``slot_meet``
      - 314
      - Two secure rings share a key slot. The second ring's job is posted

@@ -142,7 +142,10 @@ module rpk_toggle_monitor
         record_pending = 1;
         record_addr = cmd.addr;
       end
-      if (arvalid) job_open = 1;
+      // A job opens when its FETCH is presented. An abort in that cycle
+      // withdraws the FETCH, so the job may end with its record and no AR,
+      // and its doorbell may have come before the last record.
+      if (arvalid || (cmd_valid && cmd.op == DMA_FETCH)) job_open = 1;
       if (awvalid && awready) begin
         aw_is_record.push_back(record_pending && awaddr == record_addr);
         if (record_pending && awaddr == record_addr) record_pending = 0;

@@ -3348,6 +3348,230 @@ class rpk_tests extends rpk_fw;
     fw_finish("enable_race");
   endtask
 
+  // ABORT IN THE FETCH REQUEST AFTER A JOB OF THE OTHER SECURITY
+  typedef enum int {
+    FetchWaited,   // ENABLE cleared and nothing fetched
+    FetchUnread,   // ABORTED record without a descriptor read
+    FetchRead,     // ABORTED record after the descriptor read
+    FetchOutcomes
+  } fetch_outcome_e;
+
+  function void fetch_check_prot(int ring, longint unsigned addr, bit on_write, string where);
+    int expected = fw_secure[ring] ? 0 : 2;
+    if (on_write) begin
+      foreach (u_mem.aw_log[i])
+      if (u_mem.aw_log[i].addr == addr)
+        fw_check(u_mem.aw_log[i].prot == expected, $sformatf(
+                 "%s: record AW of ring %0d with AWPROT %0d, expected %0d",
+                 where,
+                 ring,
+                 u_mem.aw_log[i].prot,
+                 expected
+                 ));
+    end else begin
+      foreach (u_mem.ar_log[i])
+      if (u_mem.ar_log[i].addr == addr)
+        fw_check(u_mem.ar_log[i].prot == expected, $sformatf(
+                 "%s: descriptor AR of ring %0d with ARPROT %0d, expected %0d",
+                 where,
+                 ring,
+                 u_mem.ar_log[i].prot,
+                 expected
+                 ));
+    end
+  endfunction
+
+  // Ring `first` runs a job while ring `second`, of the other security, has
+  // two jobs waiting. With abort_write, an ABORT of `second` has its access
+  // phase `aim` cycles after the AW of the first job's record. Returns that
+  // AW, the record's B handshake, the abort's access phase and the outcome.
+  task fetch_abort_job(int first, int second, bit abort_write, longint unsigned aim,
+                       output longint unsigned record_aw, output longint unsigned response,
+                       output longint unsigned access, output fetch_outcome_e outcome);
+    rpk_model_pkg::rpk_job job, target, next;
+    longint unsigned first_desc, target_desc, target_record, doorbell, fetch;
+    longint relative;
+    int reads, writes;
+    logic [31:0] summary;
+    bit done;
+    string where;
+
+    test_wait_idle(TestJobTimeout);
+    race_clear_logs("abort_fetch_security");
+    job = test_small_job(256);
+    fw_post(first, job);
+    target = test_random_job(8'(rpk_pkg::OP_MODMUL), 512, 0, 1);
+    target.name = "abort_fetch_target";
+    fw_post(second, target);
+    next = test_small_job();
+    fw_post(second, next);
+    first_desc = fw_desc_base[first] + 64'(64 * job.index);
+    target_desc = fw_desc_base[second] + 64'(64 * target.index);
+    target_record = fw_cpl_base[second] + 64'(16 * target.index);
+
+    // The second doorbell once the first job is fetched, so the first ring goes first
+    fw_doorbell(first);
+    while (fw_reads_in(first_desc, 64) == 0 && cycle_now() - job.doorbell_cycle < TestSweepTimeout)
+      wait_cycles(1);
+    fw_doorbell(second);
+    doorbell = race_last_write(fw_ring_reg(second, FwProd));
+    race_wait_aw(fw_cpl_base[first] + 64'(16 * job.index), record_aw);
+    fw_check(doorbell < record_aw, $sformatf(
+             "abort_fetch_security: doorbell of ring %0d at cycle %0d, not before the record AW of ring %0d at %0d",
+             second, doorbell, first, record_aw));
+    access = 0;
+    if (abort_write) race_write_at(record_aw + aim, fw_ring_reg(second, FwAbort), 32'h1, access);
+
+    // The first job
+    fw_wait_ring(first, TestJobTimeout, done);
+    if (done) fw_check_ring(first);
+    else fw_pending[first].delete();
+    response = race_record_b(first, job.index);
+    fetch_check_prot(first, fw_cpl_base[first] + 64'(16 * job.index), 1, "abort_fetch_security");
+
+    // Reference run: both jobs of the second ring complete
+    if (!abort_write) begin
+      fw_wait_ring(second, TestJobTimeout, done);
+      if (done) fw_check_ring(second);
+      else fw_pending[second].delete();
+      fetch = stress_last_cycle(0, target_desc, reads);
+      $display("NOTE abort_fetch_security: ring %0d after ring %0d, record B %0d cycles after its AW, descriptor AR of ring %0d %0d cycles after that B",
+               second, first, response - record_aw, second, fetch - response);
+      race_once(second, target.index, "abort_fetch_security reference");
+      race_once(second, next.index, "abort_fetch_security reference");
+      outcome = FetchRead;
+      fw_write(fw_ring_reg(first, FwIrqStatus), 32'h3);
+      fw_write(fw_ring_reg(second, FwIrqStatus), 32'h3);
+      return;
+    end
+
+    // The second ring settles: its record, if any, follows the sweep
+    wait_cycles(16);
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(200);
+    relative = longint'(access) - longint'(response);
+    where = $sformatf("abort_fetch_security: ABORT of ring %0d %0d cycles after the record B of ring %0d",
+                      second, relative, first);
+    fetch = stress_last_cycle(0, target_desc, reads);
+    void'(stress_last_cycle(1, target_record, writes));
+    if (reads == 0 && writes == 0) outcome = FetchWaited;
+    else if (reads == 0 && writes == 1) outcome = FetchUnread;
+    else if (reads == 1 && writes == 1) outcome = FetchRead;
+    else begin
+      fw_fail($sformatf("%s: descriptor read %0d times with %0d record writes", where, reads,
+                        writes));
+      outcome = FetchRead;
+    end
+    $display("NOTE %s: %s", where, outcome.name());
+
+    // Up to the CONS update the first job is open, so the second ring has
+    // no running job and the abort only clears ENABLE
+    if (relative <= 1)
+      fw_check(outcome == FetchWaited, {where, ": a job started while the first was still open"});
+    if (reads != 0 && fetch <= access)
+      fw_check(outcome != FetchWaited, {where, ": descriptor read before the abort but no record"});
+    fetch_check_prot(second, target_desc, 0, where);
+    fetch_check_prot(second, target_record, 1, where);
+    fw_check(fw_reads_in(fw_desc_base[second] + 64'(64 * next.index), 64) == 0,
+             {where, ": the next descriptor was fetched"});
+
+    // Registers and interrupts of both rings
+    fw_read_expect(fw_ring_reg(second, FwCtrl), 1, 0, 32'h0, 32'h1, {where, ": ENABLE"});
+    fw_read_expect(fw_ring_reg(second, FwRingStatus), 1, 0, 32'h0, 32'h1, {where, ": ACTIVE"});
+    fw_read_expect(fw_ring_reg(second, FwCons), 1, 0,
+                   32'(outcome == FetchWaited ? target.index : next.index), 32'h3ff, {
+                   where, ": CONS"});
+    fw_read_expect(fw_ring_reg(first, FwIrqStatus), 1, 0, 32'h1, 32'h3, {
+                   where, ": IRQ_STATUS of the first ring"});
+    fw_read_expect(fw_ring_reg(second, FwIrqStatus), 1, 0,
+                   32'(outcome == FetchWaited ? 0 : 1), 32'h3, {
+                   where, ": IRQ_STATUS of the aborted ring"});
+    summary = 32'(1 << first);
+    if (outcome != FetchWaited) summary |= 32'(1 << second);
+    fw_read_expect(FwRegIrqSummary, 1, 0, summary, 32'hf, {where, ": IRQ_SUMMARY"});
+    fw_check(irq_w, {where, ": irq low with DONE set and enabled"});
+    fw_write(fw_ring_reg(first, FwIrqStatus), 32'h3);
+    fw_write(fw_ring_reg(second, FwIrqStatus), 32'h3);
+    wait_cycles(2);
+    fw_check(!irq_w, {where, ": irq high after the W1C of every status bit"});
+
+    // The aborted record now, the waiting jobs once the ring runs again
+    if (outcome != FetchWaited) begin
+      race_expect_aborted(target);
+      fw_check_job(fw_pending[second].pop_front(), cycle_now() - target.doorbell_cycle);
+    end
+    fw_ring_enable(second, 1);
+    fw_wait_ring(second, TestJobTimeout, done);
+    if (done) fw_check_ring(second);
+    else fw_pending[second].delete();
+    if (outcome == FetchWaited) race_once(second, target.index, where);
+    race_once(second, next.index, where);
+    fw_write(fw_ring_reg(first, FwIrqStatus), 32'h3);
+    fw_write(fw_ring_reg(second, FwIrqStatus), 32'h3);
+  endtask
+
+  task test_abort_fetch_security();
+    longint unsigned record_aw, response, access, gap;
+    fetch_outcome_e outcome;
+    int pairs[2][2] = '{'{0, 1}, '{1, 0}};
+
+    test_start();
+    u_mem.set_fixed_latency(4);
+    fw_ring_setup(0, 4, 1);
+    fw_ring_setup(1, 4, 0);
+    race_monitor_start();
+
+    foreach (pairs[p]) begin
+      int first = pairs[p][0];
+      int second = pairs[p][1];
+      string security = fw_secure[second] ? "secure" : "non-secure";
+      int counts[FetchOutcomes] = '{default: 0};
+      int seen[9] = '{default: 0};
+
+      // Reference run: the record B of the first job, counted from its AW
+      fetch_abort_job(first, second, 0, 0, record_aw, response, access, outcome);
+      gap = response - record_aw;
+
+      // ABORT from the record B to 8 cycles after it, one job per offset
+      for (int attempt = 0; attempt < 27; attempt++) begin
+        int offset = attempt % 9;
+        longint relative;
+        if (attempt >= 9 && seen[offset] != 0) continue;
+        fetch_abort_job(first, second, 1, gap + 64'(offset), record_aw, response, access, outcome);
+        relative = longint'(access) - longint'(response);
+        if (relative >= 0 && relative <= 8) seen[int'(relative)]++;
+        counts[outcome]++;
+      end
+      for (int k = 0; k < 9; k++)
+      fw_check(seen[k] != 0, $sformatf(
+               "abort_fetch_security: no run of ring %0d after ring %0d placed the ABORT %0d cycles after the record B",
+               second, first, k));
+      $display("NOTE abort_fetch_security: ring %0d (%s) after ring %0d: %0d waited, %0d ABORTED unread, %0d ABORTED after the descriptor read",
+               second, security, first, counts[FetchWaited],
+               counts[FetchUnread], counts[FetchRead]);
+      fw_check(counts[FetchUnread] != 0, $sformatf(
+               "abort_fetch_security: no ABORT of ring %0d after ring %0d landed before its descriptor read",
+               second, first));
+    end
+
+    // Later jobs on both rings
+    test_wait_idle(TestJobTimeout);
+    for (int ring = 0; ring < 2; ring++)
+      fw_post(ring, test_random_job(8'(rpk_pkg::OP_MODEXP_PUB), 256, 64, 1));
+    fw_doorbell(0);
+    fw_doorbell(1);
+    for (int ring = 0; ring < 2; ring++) begin
+      bit done;
+      fw_wait_ring(ring, TestJobTimeout, done);
+      if (done) fw_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+
+    race_monitor_on = 0;
+    u_mem.set_latency(1, 16);
+    fw_finish("abort_fetch_security");
+  endtask
+
 endclass
 
 // DISPATCH
@@ -3378,6 +3602,7 @@ task automatic run_test(input string name);
     "lock_race": tests.test_lock_race();
     "abort_meet": tests.test_abort_meet();
     "enable_race": tests.test_enable_race();
+    "abort_fetch_security": tests.test_abort_fetch_security();
     default: begin
       bit found;
       run_test_keys(name, found);
