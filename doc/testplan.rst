@@ -632,6 +632,22 @@ of ``rpk_tb``, which also watch every other test.
        and every unit buffer reads zero. The cut key stream must have been
        dropped, the slot must be empty (``SLOT_EMPTY``), and a job after
        each reset must be right. No TRNG word is taken in the whole test.
+   * - ``reset_one_edge``
+     - 330 to 341
+     - The first reset of the run holds ``rst_n`` low for one rising edge
+       of ``clk``, with every flop at its random power-up value and
+       ``qreqn`` low, and every assertion is on from the first cycle after
+       it. In that cycle no AXI valid is high, ``km_req``, ``km_ready``,
+       ``trng_ready`` and ``pready`` are low, the block is in Q_STOPPED,
+       and an APB read of ``ID`` starts and must complete. For 300 cycles
+       no gated clock may run and the reset sweep must not start. Once
+       ``qreqn`` rises, no key or TRNG word may be taken and no AR or AW
+       issued until the sweep ends. Then every scratchpad bank and unit
+       buffer must read zero, every register its reset value, and every
+       key slot must give ``SLOT_EMPTY``. ``MODMUL``, ``MODEXP_PUB`` and
+       ``MODINV`` then run on a secure and a non-secure ring at once, an
+       EXP key is loaded into slot 3 and used by ``MODEXP_SEC``, and one
+       more job runs on each ring, all against the model.
    * - ``idle_all``
      - 83
      - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,
@@ -1896,6 +1912,30 @@ record, or it waits unfetched with ``CONS`` unchanged.
        once after ``ENABLE`` is set again. Every offset must be hit. On this
        build a write up to one cycle after the update stops the fetch, and
        every write after a doorbell comes too late to stop it.
+   * - ``abort_fetch_security``
+     - 318, 418
+     - One ring runs a 256-bit ``MODMUL`` while a ring of the other
+       security has two jobs waiting, at a fixed 4-cycle memory. An
+       ``ABORT`` of the waiting ring is aimed from the first job's record
+       AW so that its access phase falls from the B handshake of that
+       record to 8 cycles after it, one job per offset, with the secure
+       ring first and then the non-secure ring first. The race monitor
+       gives the B handshake. Up to the cycle after the handshake the first
+       job is open, so the abort must only clear ``ENABLE``. Later it may
+       also give one ``ABORTED`` record at the waiting ring's index, with or
+       without a descriptor read, and a descriptor read before the abort
+       must give that record. The record and any descriptor read must
+       carry the waiting ring's ``AxPROT``. In every case ``ENABLE`` and
+       ``ACTIVE`` are clear, ``CONS``, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and
+       ``irq`` follow the outcome, the first job's record is right and the
+       next descriptor is not read. Once the ring is enabled again its
+       remaining jobs run once each against the model, and a
+       ``MODEXP_PUB`` on each ring ends the test. Every offset must be hit,
+       and each order must reach an ``ABORTED`` record without a
+       descriptor read. On this RTL an abort up to 2 cycles after the
+       handshake only clears ``ENABLE``, one 3 to 6 cycles after it gives
+       the record without a descriptor read, and one 7 or 8 cycles after it
+       gives the record after the read.
    * - ``slot_meet``
      - 314
      - Two secure rings share a key slot. The second ring's job is posted
