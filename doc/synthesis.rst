@@ -464,7 +464,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each row is one run of ``make pnr UNIT=<unit>`` under the boundary rule
-above, on the RTL of this build. Cells are the standard cells of the final
+above, on the RTL of this build or, for the units named below the table, on
+an equivalent RTL of release 1.0. Cells are the standard cells of the final
 layout (buffers, clock tree and tap cells included, fillers not). Slacks
 are from ``6_corners.rpt``, and run time and peak memory (largest process)
 from ``/usr/bin/time`` around the flow. The flow ran on two to six cores
@@ -548,28 +549,28 @@ times are long.
      - 5,544 MiB
    * - ``rpk_host``
      - whole
-     - 12,853
+     - 13,049
      - 0
-     - 4,067
-     - 42.8 %
-     - +148.2 / 0
-     - +14.8 / +35.1
+     - 4,102
+     - 43.1 %
+     - +188.0 / 0
+     - +13.7 / +39.5
      - 0
      - 0
      - 26 min
-     - 4,382 MiB
+     - 4,919 MiB
    * - ``rpk_expseq``
      - whole
-     - 10,031
+     - 10,115
      - 0
-     - 2,981
-     - 41.5 %
-     - +344.6 / 0
-     - +16.4 / +45.1
+     - 2,957
+     - 42.0 %
+     - +427.2 / 0
+     - +12.1 / +39.3
      - 0
      - 0
-     - 39 min
-     - 3,646 MiB
+     - 25 min
+     - 3,978 MiB
    * - ``rpk_spad``
      - whole, macros placed by script
      - 11,670
@@ -593,7 +594,7 @@ times are long.
      - 0
      - 0
      - 3 min
-     - 1,197 MiB
+     - 1,189 MiB
 
 Every unit in the table passes every check of ``syn/pnr/report.py``.
 ``rpk_mont`` takes the abstract of the ``rpk_mont_mul64`` run in the table,
@@ -611,11 +612,13 @@ parameter ``Ecc``, which selects the decode, ``rpk_pwr`` takes its gate
 count from ``GateCount``, and the step acceptance and slot generator of
 ``rpk_mont_pair`` moved into ``rpk_mont_gen``. ``make equiv`` proves each
 of them equivalent with eqy to its RTL of release 1.0, built for ASAP7 with
-the engine's parameters (``Ecc`` off, ``GateCount`` equal to ``NumGates``),
-so their rows stand. The scratchpad changed in function and was laid out
-again.
+the engine's parameters (``Ecc`` off, ``GateCount`` equal to ``NumGates``).
+``rpk_host``, ``rpk_expseq`` and ``rpk_pwr`` were then laid out again on
+this build's RTL, and their rows are from those runs. The rows of
+``rpk_addinv`` and ``rpk_mont_pair`` are from release 1.0 and stand by the
+proof. The scratchpad changed in function and was laid out again.
 
-The hold slack at BC ends at +0.8 ps in the scratchpad, +2.4 ps in
+The hold slack at BC ends at +5.8 ps in the scratchpad, +2.4 ps in
 ``rpk_mont`` and +5.7 ps in ``rpk_mont_pair``. Hold is repaired to 20 ps after clock tree synthesis, and
 detailed routing took the rest.
 

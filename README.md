@@ -183,10 +183,10 @@ layout rows come from `make pnr`, on the RTL named in each row:
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on commit 7e997f2 (RTL unchanged since) |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on commit 7e997f2 (RTL unchanged since) |
-| Layout of `rpk_host` at 400 MHz | the same | setup +148.2 ps, hold +14.8 ps (BC) and +35.1 ps (WC), 0 DRC, 12,853 cells, 4,067 um^2 | `make pnr UNIT=rpk_host` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
+| Layout of `rpk_host` at 400 MHz | the same | setup +188.0 ps, hold +13.7 ps (BC) and +39.5 ps (WC), 0 DRC, 13,049 cells, 4,102 um^2 | `make pnr UNIT=rpk_host` on this build's RTL |
 | Layout of `rpk_spad` at 400 MHz | the same | setup +383.7 ps, hold +5.8 ps (BC) and +57.2 ps (WC), 0 DRC, 11,670 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` on this build's RTL |
-| Layout of `rpk_expseq` at 400 MHz | the same | setup +344.6 ps, hold +16.4 ps (BC) and +45.1 ps (WC), 0 DRC, 10,031 cells, 2,981 um^2 | `make pnr UNIT=rpk_expseq` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
-| Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
+| Layout of `rpk_expseq` at 400 MHz | the same | setup +427.2 ps, hold +12.1 ps (BC) and +39.3 ps (WC), 0 DRC, 10,115 cells, 2,957 um^2 | `make pnr UNIT=rpk_expseq` on this build's RTL |
+| Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` on this build's RTL |
 | Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) at 400 MHz | the same | setup +116.0 ps, hold +2.4 ps (BC) and +55.2 ps (WC), 0 DRC, 30,703 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` on commit 7e997f2 (RTL unchanged since) |
 | Layout of `rpk_mont_pair` (operand file and pair control, two `rpk_mont` blocks) at 400 MHz | the same | setup +310.4 ps, hold +5.7 ps (BC) and +58.9 ps (WC), 0 DRC, 22,962 cells (17,033 of them tap cells), 290,493 um^2 | `make pnr UNIT=rpk_mont_pair` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) on commit 7e997f2 |
