@@ -58,8 +58,9 @@ only through its handshake.
 The tests are methods of ``rpk_ecc_tests``, ``rpk_ecc_tests_errors`` and
 ``rpk_ecc_tests_corner``, which derive in turn from ``rpk_ecc_fw`` and the
 engine's ``rpk_fw``. ``run_ecc_test`` dispatches on ``+T``. The main process
-resets the design and the memory for 16 cycles, runs the test, waits two
-cycles and gives the verdict. The run prints ``TEST <name> SEED=<seed>
+resets the design and the memory for 16 cycles, or for the first edge of
+``clk`` alone in ``ecc_reset_one_edge``, runs the test, waits two cycles and
+gives the verdict. The run prints ``TEST <name> SEED=<seed>
 PASS`` and ends with ``$finish``, or prints ``FAIL errors=<n>`` and ends with
 ``$fatal``. The error count adds ``tb_error``, the memory, TRNG and
 Q-Channel models, both port checkers, the scalar scoreboard, the idle
@@ -661,9 +662,5 @@ These are not checked by any test or bench of ``make test``:
 * ``make -C dv/unit/ecc_seq rom``, which runs the real routine table against
   the sequencer's unit models on ``ecc_seq_real.txt``, is not part of
   ``make test``.
-* The ``test`` target of ``dv/unit/ecc_alu`` looks for no pass line, and
-  the bench ends with ``$finish`` after ``TEST ecc_alu FAIL``, so a wrong
-  register value there does not fail ``make test``. Only a bound assertion
-  or the bench's cycle limit does.
 * ``make coverage`` neither builds nor runs this bench, and the block has no
   cover points.

@@ -131,7 +131,7 @@ files. The build took 125 s on two cores (214 s of CPU time), against
 The main process resets the DUT and the memory, calls ``run_test``, waits two
 cycles and gives the verdict. ``rst_n`` is low from time 0 and the first reset
 lasts 17 rising edges of ``clk``. For ``reset_one_edge`` it lasts the first
-edge only, so every flop leaves reset from its power-up value, and ``qreqn``
+edge only, so that edge acts on the power-up value of every flop, and ``qreqn``
 is already low at that edge, which keeps the block in Q_STOPPED until the test
 releases it. The test then starts in the first cycle after reset. The run
 prints exactly one line ``TEST <name> SEED=<seed> PASS`` and ends with
