@@ -2103,8 +2103,8 @@ never in the product:
      - Test
      - Outcome
    * - In the ``MODMUL`` routine, the wait after the first range compare
-     (instruction 12) replaced by a copy of the branch that follows it, so
-     the second compare is issued while the first runs
+       (instruction 12) replaced by a copy of the branch that follows it, so
+       the second compare is issued while the first runs
      - ``modmul``, 61 bits, seed 11, and ``make -C dv/unit/expseq test``
        with the ``modmul`` cases
      - ``a_ai_loaded_closed`` fails when the second compare is loaded,
