@@ -987,8 +987,8 @@ The Q-Channel lets the SoC power controller stop the block's clock.
      - 1
      - Normal operation. With ``qreqn`` high the block returns to Q_RUN.
 
-The block is quiet when no job is open (``STATUS.BUSY`` low), no DMA transaction is outstanding, no sweep runs
-and ``psel`` is low. From reset until the reset sweep has ended the block is
+The block is quiet when no job is open (``STATUS.BUSY`` low), no DMA
+transaction is outstanding, no sweep runs and ``psel`` is low. From reset until the reset sweep has ended the block is
 not quiet, also in Q_STOPPED, so a request in that time is denied. Doorbells
 and every other APB access work in Q_STOPPED while ``clk`` runs, and jobs
 wait until Q_RUN. ``qactive`` is high while the block is not quiet, while an
