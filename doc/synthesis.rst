@@ -533,8 +533,8 @@ times are long.
      - +20.0 / +70.9
      - 0
      - 0
-     - 63 min
-     - 8,350 MiB
+     - 47 min
+     - 8,416 MiB
    * - ``rpk_dma``
      - whole
      - 17,356
@@ -613,10 +613,9 @@ count from ``GateCount``, and the step acceptance and slot generator of
 ``rpk_mont_pair`` moved into ``rpk_mont_gen``. ``make equiv`` proves each
 of them equivalent with eqy to its RTL of release 1.0, built for ASAP7 with
 the engine's parameters (``Ecc`` off, ``GateCount`` equal to ``NumGates``).
-``rpk_host``, ``rpk_expseq`` and ``rpk_pwr`` were then laid out again on
-this build's RTL, and their rows are from those runs. The rows of
-``rpk_addinv`` and ``rpk_mont_pair`` are from release 1.0 and stand by the
-proof. The scratchpad changed in function and was laid out again.
+``rpk_host``, ``rpk_expseq``, ``rpk_addinv`` and ``rpk_pwr`` were then laid
+out again on this build's RTL, and their rows are from those runs. The row
+of ``rpk_mont_pair`` is from release 1.0 and stands by the proof. The scratchpad changed in function and was laid out again.
 
 The hold slack at BC ends at +5.8 ps in the scratchpad, +2.4 ps in
 ``rpk_mont`` and +5.7 ps in ``rpk_mont_pair``. Hold is repaired to 20 ps after clock tree synthesis, and

@@ -172,7 +172,7 @@ layout rows come from `make pnr`, on the RTL named in each row:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
-| Line coverage of the engine's files (`rtl/rpk.f`) | at least 90 % | 99.6 % (2,423 of 2,433), 7 exclusions with reasons | `make coverage` |
+| Line coverage of the engine's files (`rtl/rpk.f`) | at least 90 % | 99.6 % (2,419 of 2,429), 7 exclusions with reasons | `make coverage` |
 | Branch coverage of the same files | at least 90 % | 98.5 % (1,040 of 1,056) | `make coverage` |
 | Cover points of `dv/cover_points.txt` | each hit | 146 of 146 | `make coverage` |
 | Ring proof: nothing lost, duplicated or reordered, and bounded progress | proved | complete (`abc pdr`, tasks `prove` and `progress`), with the cycle bounds under stated answer bounds of the units and the two address properties bounded at depth 24 | `make formal` |
@@ -181,7 +181,7 @@ layout rows come from `make pnr`, on the RTL named in each row:
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
 | `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 1,127 s (18.8 min) on 8 cores, 590 passed and 0 failed; about 3,800 s (63 min) on 2 cores, estimated as above | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on commit 7e997f2 (RTL unchanged since) |
-| Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
+| Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on commit 7e997f2 (RTL unchanged since) |
 | Layout of `rpk_host` at 400 MHz | the same | setup +188.0 ps, hold +13.7 ps (BC) and +39.5 ps (WC), 0 DRC, 13,049 cells, 4,102 um^2 | `make pnr UNIT=rpk_host` on this build's RTL |
 | Layout of `rpk_spad` at 400 MHz | the same | setup +383.7 ps, hold +5.8 ps (BC) and +57.2 ps (WC), 0 DRC, 11,670 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` on this build's RTL |
