@@ -161,14 +161,13 @@ equivalent, and `make test` still checks every target on this build.
 
 Verification and layout figures. The coverage, proof and mutant rows and
 the eight-core figure come from a run of `.ci/run` on a clean clone of this
-build with an empty `HOME` and nothing beside it. The two-core figure is an
-estimate: a run held to two cores (`taskset -c 6,7`) on the build before
-the last fix to the ALU bench's output, whose tests are the same, measured
-`make coverage` at 1,374 s and `make ecc-test` at 1,344 s, one after the
-other, with `make lint`, `make elab` and `make formal` beside them, and then
-stopped in `make mutants` when the build disk filled. `make mutants` took
-353 s on six cores in an earlier run, which gives about 1,060 s on two. The
-layout rows come from `make pnr`, on the RTL named in each row:
+build with an empty `HOME` and nothing beside it. The two-core figure comes
+from one run of `.ci/run` on a clean clone of the same tests held to two
+cores (`taskset -c 6,7`), with a layout on four other cores for its first
+40 minutes. `make coverage` took 2,429 s with `make lint`, `make elab` and
+`make formal` beside it, `make ecc-test` 2,210 s and `make mutants`
+1,789 s. The layout rows come from `make pnr`, on the RTL named in each
+row:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
@@ -179,7 +178,7 @@ layout rows come from `make pnr`, on the RTL named in each row:
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs), engine | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
-| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 1,127 s (18.8 min) on 8 cores, 590 passed and 0 failed; about 3,800 s (63 min) on 2 cores, estimated as above | `.ci/run` |
+| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 1,861 s (31.0 min) on 8 cores and 6,428 s (107 min) on 2 cores, 542 passed and 0 failed in each (both missed) | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on commit 7e997f2 (RTL unchanged since) |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on commit 7e997f2 (RTL unchanged since) |
@@ -293,9 +292,11 @@ weakness. A failing test that is listed as a known issue carries
   `KEY_LOAD` and of a secret job. No top-level test runs on the ASAP7
   macro models, because the top-level testbench reads the behavioural
   arrays by name.
-- The two-core `.ci/run` figure of this build is an estimate from a run
-  that stopped in `make mutants` (see the results above), not one measured
-  run.
+- `.ci/run` takes 1,861 s (31.0 min) on eight cores and 6,428 s (107 min)
+  held to two cores, above the aims of 30 and 90 minutes. Nearly all of it is simulation (the engine's list on
+  the coverage build, the elliptic-curve engine's constant-time groups of
+  1,200 `EC_MUL` jobs) and the mutant builds, each of which links its
+  bench with link-time optimization.
 - The TRNG test accepts a timeout after T - 1 or T cycles of starvation.
 - The cross-shard constant-time comparison of `make test` compares the
   shards that printed counts and fails on a missing count line, but a shard
