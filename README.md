@@ -293,10 +293,11 @@ weakness. A failing test that is listed as a known issue carries
   macro models, because the top-level testbench reads the behavioural
   arrays by name.
 - `.ci/run` takes 1,861 s (31.0 min) on eight cores and 6,428 s (107 min)
-  held to two cores, above the aims of 30 and 90 minutes. Nearly all of it is simulation (the engine's list on
-  the coverage build, the elliptic-curve engine's constant-time groups of
-  1,200 `EC_MUL` jobs) and the mutant builds, each of which links its
-  bench with link-time optimization.
+  held to two cores, above the aims of 30 and 90 minutes. Nearly all of it
+  is simulation (the engine's list on the coverage build, the
+  elliptic-curve engine's constant-time groups of 1,200 `EC_MUL` jobs) and
+  the mutant builds, each of which links its bench with link-time
+  optimization.
 - The TRNG test accepts a timeout after T - 1 or T cycles of starvation.
 - The cross-shard constant-time comparison of `make test` compares the
   shards that printed counts and fails on a missing count line, but a shard
