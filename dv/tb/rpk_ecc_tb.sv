@@ -650,22 +650,9 @@ module rpk_ecc_tb;
       finish_test();
     end
 
-    // First reset
-    // rst_n is low from time 0, so the first rising edge of clk is a reset
-    // edge already. qreqn is set low before that edge, after the Q-Channel
-    // model's own initial value.
     first_edges = ecc_first_reset_edges(test_name);
-    if (first_edges == 0) begin
-      dut_reset(ResetCycles, 1);
-    end else begin
-      #(DriveSkew);
-      u_qch.qreqn = 0;
-      drive_slot();
-      repeat (first_edges - 1) @(posedge clk);
-      drive_slot();
-      rst_n = 1;
-      mem_rst_n = 1;
-    end
+    if (first_edges == 0) dut_reset(ResetCycles, 1);
+    else dut_power_up_reset(first_edges);
 
     run_ecc_test(test_name);
     finish_test();

@@ -658,28 +658,6 @@ module rpk_tb;
     end
   end
 
-  // FIRST RESET
-  // rst_n and the memory's reset are low from time 0, so the first rising
-  // edge is already a reset edge and dut_reset(ResetCycles) holds the first
-  // reset for ResetCycles + 1 edges. reset_one_edge takes the first edge
-  // alone, from the power-up value of every flop.
-  task automatic first_reset(input string name);
-    if (name != "reset_one_edge") begin
-      dut_reset(ResetCycles, 1);
-      return;
-    end
-
-    // No request can be made before reset, so qreqn is lowered here, ahead
-    // of the reset edge, to keep the block in Q_STOPPED until the test
-    // releases it
-    #(DriveSkew);
-    u_qch.qreqn = 0;
-    @(posedge clk);
-    drive_slot();
-    rst_n     = 1;
-    mem_rst_n = 1;
-  endtask
-
   // MAIN
   initial begin : main
     process self;
@@ -701,7 +679,11 @@ module rpk_tb;
       finish_test();
     end
 
-    first_reset(test_name);
+    // rst_n is low from time 0, so dut_reset(ResetCycles) holds the first
+    // reset for ResetCycles + 1 edges. reset_one_edge takes the first edge
+    // alone, with qreqn low so the block stays in Q_STOPPED.
+    if (test_name == "reset_one_edge") dut_power_up_reset(1);
+    else dut_reset(ResetCycles, 1);
     run_test(test_name);
     finish_test();
   end

@@ -32,6 +32,19 @@ task automatic dut_reset(input int cycles, input bit with_memory);
   mem_rst_n = 1;
 endtask
 
+// Ends the power-up reset after its first `edges` rising edges, with qreqn
+// already low at the first one. rst_n is low from time 0, so a call at time 0
+// gives a reset of exactly `edges` edges from the power-up value of every
+// flop. Returns just after rst_n rises.
+task automatic dut_power_up_reset(input int edges);
+  #(DriveSkew);
+  u_qch.qreqn = 0;
+  repeat (edges) @(posedge clk);
+  drive_slot();
+  rst_n     = 1;
+  mem_rst_n = 1;
+endtask
+
 // APB DRIVER
 // A transfer called right after another one, in the same cycle, starts
 // its setup phase back to back.
