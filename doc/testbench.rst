@@ -133,7 +133,9 @@ cycles and gives the verdict. ``rst_n`` is low from time 0 and the first reset
 lasts 17 rising edges of ``clk``. For ``reset_one_edge`` it lasts the first
 edge only, so that edge acts on the power-up value of every flop, and ``qreqn``
 is already low at that edge, which keeps the block in Q_STOPPED until the test
-releases it. The test then starts in the first cycle after reset. The run
+releases it. The test then starts in the first cycle after reset. For
+``reset_round_robin`` the first reset keeps its 17 edges, but ``qreqn`` is
+low from the first of them, again with the block held in Q_STOPPED. The run
 prints exactly one line ``TEST <name> SEED=<seed> PASS`` and ends with
 ``$finish``, or prints ``TEST <name> SEED=<seed> FAIL errors=<n>`` and ends
 with ``$fatal``, so the exit code is nonzero. The error count adds the

@@ -648,6 +648,18 @@ of ``rpk_tb``, which also watch every other test.
        ``MODINV`` then run on a secure and a non-secure ring at once, an
        EXP key is loaded into slot 3 and used by ``MODEXP_SEC``, and one
        more job runs on each ring, all against the model.
+   * - ``reset_round_robin``
+     - 342 to 345
+     - Ring 0 must count as served last after every reset. Three times all
+       four rings are set up with two small jobs each while no job can
+       start, and the descriptor fetches must come in the order 1, 2, 3, 0,
+       1, 2, 3, 0, with every record against the model. The first time is
+       the run's power-up reset, held with ``qreqn`` low and the rings set
+       up in Q_STOPPED. The second is a reset in Q_STOPPED with ``qreqn``
+       low after a job on ring 3 alone. The third is a reset with a
+       4,096-bit job open on ring 2 and reads in flight, with the rings set
+       up during the reset sweep, and ``STATUS`` must still show the sweep
+       after the last doorbell.
    * - ``idle_all``
      - 83
      - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,

@@ -681,8 +681,10 @@ module rpk_tb;
 
     // rst_n is low from time 0, so dut_reset(ResetCycles) holds the first
     // reset for ResetCycles + 1 edges. reset_one_edge takes the first edge
-    // alone, with qreqn low so the block stays in Q_STOPPED.
+    // alone and reset_round_robin the same ResetCycles + 1, both with qreqn
+    // low so the block stays in Q_STOPPED.
     if (test_name == "reset_one_edge") dut_power_up_reset(1);
+    else if (test_name == "reset_round_robin") dut_power_up_reset(ResetCycles + 1);
     else dut_reset(ResetCycles, 1);
     run_test(test_name);
     finish_test();

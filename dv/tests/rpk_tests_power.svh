@@ -575,6 +575,99 @@ class rpk_tests_power extends rpk_tests_keys;
     fw_finish("reset_one_edge");
   endtask
 
+  // FIRST PICK AFTER RESET
+  // Ring 0 counts as served last after every reset, so four rings that all
+  // have work at the first pick are served 1, 2, 3, 0. Each part sets the
+  // rings up while no job can start, with every ring holding two jobs.
+  task power_rings_post(string where);
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      fw_ring_setup(ring, 3, ring % 2 == 0);
+      for (int i = 0; i < 2; i++) begin
+        rpk_model_pkg::rpk_job job = test_small_job(64 + 64 * ring);
+        job.name = $sformatf("%s ring %0d job %0d", where, ring, i);
+        fw_post(ring, job);
+      end
+      fw_doorbell(ring);
+    end
+  endtask
+
+  task power_rings_order(string where);
+    int order[$];
+    int expected_order[$] = '{1, 2, 3, 0, 1, 2, 3, 0};
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      bit done;
+      fw_wait_ring(ring, TestJobTimeout, done);
+      if (done) fw_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+    foreach (u_mem.ar_log[k]) begin
+      for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+        longint unsigned offset = u_mem.ar_log[k].addr - fw_desc_base[ring];
+        if (u_mem.ar_log[k].addr >= fw_desc_base[ring] && offset < 64'(64 * fw_ring_entries(ring)))
+          order.push_back(ring);
+      end
+    end
+    fw_check(fw_same_order(order, expected_order), $sformatf(
+             "%s: descriptor fetch order %p, expected %p", where, order, expected_order));
+  endtask
+
+  task test_reset_round_robin();
+    logic [31:0] status;
+    longint unsigned start;
+    string where;
+
+    // Power-up reset with qreqn low, rings set up in Q_STOPPED
+    where = "reset_round_robin after power-up";
+    fw_check(!qreqn && !qacceptn && !qdeny, {where, ": not in Q_STOPPED with qreqn low"});
+    power_rings_post(where);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h1, 32'h3, {where, ": STATUS in Q_STOPPED"});
+    fw_check(u_mem.ar_log.size() == 0, {where, ": descriptor read in Q_STOPPED"});
+    power_release(where);
+    power_rings_order(where);
+
+    // Reset in Q_STOPPED with ring 3 served last
+    where = "reset_round_robin after an idle reset";
+    test_wait_idle(TestJobTimeout);
+    fw_post(3, test_small_job(64));
+    fw_run(3, TestJobTimeout);
+    test_wait_idle(TestJobTimeout);
+    wait_cycles(64);
+    power_request(1, where);
+    fw_clear_logs(where);
+    power_reset(ResetCycles, 0, where);
+    fw_check(!qacceptn && !qdeny, {where, ": not in Q_STOPPED after a reset with qreqn low"});
+    power_rings_post(where);
+    fw_read_expect(FwRegStatus, 1, 0, 32'h1, 32'h3, {where, ": STATUS in Q_STOPPED"});
+    fw_check(u_mem.ar_log.size() == 0, {where, ": descriptor read in Q_STOPPED"});
+    power_release(where);
+    power_rings_order(where);
+
+    // Reset with a job open on ring 2, rings set up during the reset sweep
+    where = "reset_round_robin after a reset in mid-job";
+    test_wait_idle(TestJobTimeout);
+    u_mem.set_fixed_latency(100);
+    fw_ring_setup(2, 3, 1);
+    fw_post(2, test_dma_job(4096, 512, 512, 512, 512, 7));
+    fw_doorbell(2);
+    start = cycle_now();
+    while (u_mem.reads_outstanding < 2 && cycle_now() - start < 5000) wait_cycles(1);
+    fw_check(u_mem.reads_outstanding >= 2, {where, ": no reads in flight to reset under"});
+    fw_clear_logs(where);
+    power_reset(4, 1, where);
+    u_mem.clear_logs();
+    u_mem.set_latency(1, 16);
+    power_rings_post(where);
+    fw_read(FwRegStatus, status);
+    fw_check(status[1:0] == 2'b01, $sformatf(
+             "%s: STATUS 0x%0h after the last doorbell, expected the reset sweep still running",
+             where, status));
+    fw_check(u_mem.ar_log.size() == 0, {where, ": descriptor read during the reset sweep"});
+    power_rings_order(where);
+
+    test_wait_idle(TestJobTimeout);
+    fw_finish("reset_round_robin");
+  endtask
+
   // IDLE TARGET
   // Runs the posted jobs of a ring, then stays idle with reads only and
   // checks that the toggle monitor held an idle window after them
@@ -1650,6 +1743,7 @@ task automatic run_test_power(input string name, output bit found);
     "qch": tests.test_qch();
     "reset_ports": tests.test_reset_ports();
     "reset_one_edge": tests.test_reset_one_edge();
+    "reset_round_robin": tests.test_reset_round_robin();
     "idle_all": tests.test_idle_all();
     "gate_modexp": tests.test_gate_modexp();
     "clear_abort": tests.test_clear_abort();
