@@ -659,7 +659,10 @@ of ``rpk_tb``, which also watch every other test.
        low after a job on ring 3 alone. The third is a reset with a
        4,096-bit job open on ring 2 and reads in flight, with the rings set
        up during the reset sweep, and ``STATUS`` must still show the sweep
-       after the last doorbell.
+       after the last doorbell. A deliberate test bug on a copy of the
+       design, which leaves the scheduler's served-last ring out of reset,
+       fails the second and third parts on all four seeds and the first on
+       seed 343, the one whose random power-up value of that ring was not 0.
    * - ``idle_all``
      - 83
      - One job of each type (``MODMUL``, ``MODEXP_PUB``, ``MODINV``,
