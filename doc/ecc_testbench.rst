@@ -426,6 +426,22 @@ of *Design review*, section Elliptic-curve engine.
        ``EC_MUL`` with ``BLIND`` and ``VERIFY``, an ``EC_ADD`` and an
        ``EC_CHECK`` on random operands follow.
      - E6, Clearing
+   * - ``ecc_reset_round_robin``
+     - 256, 384, 255, 256 in turn, seeds 840 to 843
+     - Three parts, each after its own reset. All four rings are set up
+       while no job can start, each gets an ``EC_CHECK`` and a
+       ``BAD_OPCODE`` descriptor, and every doorbell is rung. Ring 0 counts
+       as served last after reset, so the descriptor fetches in the AR log
+       must come from rings 1, 2, 3, 0, 1, 2, 3, 0, and every record must
+       match the model. The first part follows the run's first reset, 16
+       edges of ``clk`` with ``qreqn`` low, and sets up in Q_STOPPED. The
+       second follows a job on ring 3 alone and an accepted request, resets
+       with ``qreqn`` held low and sets up in Q_STOPPED. The third resets
+       2,000 cycles into an ``EC_MUL`` on ring 2 with ``qreqn`` high and
+       sets up the rings from their reset values while the reset clear
+       runs, which ``STATUS.SWEEP`` must show after the last doorbell. A
+       part whose setup state cannot be shown fails.
+     - Operation (round-robin order), Reset
    * - ``ecc_qch``
      - 256, seed 51
      - A request 2,000 cycles into an ``EC_MUL`` with ``BLIND`` and

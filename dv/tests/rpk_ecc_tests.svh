@@ -4,6 +4,7 @@ localparam int EccBudgetLatency = 100;
 localparam int EccCtLatency = 20;
 localparam int EccCtJobs = 200;
 localparam int EccCtShards = 8;
+localparam int EccPickTimeout = 200_000;  // cycles for one part of ecc_reset_round_robin
 
 class rpk_ecc_tests extends rpk_ecc_fw;
 
@@ -596,6 +597,223 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     fw_check(nonzero == 0, $sformatf("%s: %0d words not cleared, first %s", where, nonzero, first));
   endfunction
 
+  // FIRST RING PICK AFTER RESET
+  // Ring 0 counts as the ring served last after every reset. Each part sets
+  // up the four rings while no job can start, posts an EC_CHECK and a
+  // decode reject on each and rings every doorbell, so the first eight
+  // descriptor fetches must come from rings 1, 2, 3, 0, 1, 2, 3, 0.
+  task test_reset_round_robin();
+    int curve = test_curve();
+    string tag = test_tag("reset_round_robin");
+
+    test_pick_power_up(curve, {tag, "_power_up"});
+    test_pick_warm(curve, {tag, "_warm"});
+    test_pick_sweep(curve, {tag, "_sweep"});
+    ecc_finish(tag);
+  endtask
+
+  // Power-up reset of ResetCycles edges with qreqn low (see
+  // ecc_first_reset_edges)
+  task test_pick_power_up(int curve, string tag);
+    rpk_ecc_job jobs[$];
+
+    test_pick_setup(curve, tag, 0, jobs);
+    test_pick_stopped(tag);
+    u_qch.release_request();
+    test_pick_finish(tag, jobs);
+  endtask
+
+  // Reset in Q_STOPPED after a job on ring 3 alone, qreqn held low
+  task test_pick_warm(int curve, string tag);
+    rpk_model_pkg::byte_q_t p;
+    rpk_ecc_job jobs[$];
+    rpk_ecc_job last;
+    int rings[$];
+    bit accepted;
+
+    // Ring 3 served last
+    fw_clear_logs(tag);
+    ecc_random_point(curve, p);
+    last = ecc_check(curve, p, {tag, "_ring3_alone"}, 5);
+    ecc_run_one(3, last, EccPickTimeout);
+    test_pick_fetches(rings);
+    fw_check(rings.size() == 1 && rings[0] == 3, $sformatf(
+             "%s: setup not shown, the job before the reset gave descriptor fetches from rings %p, expected ring 3 alone",
+             tag,
+             rings
+             ));
+
+    // Q_STOPPED, then the reset
+    ecc_wait_idle(EccClearTimeout);
+    wait_cycles(64);
+    u_qch.request(accepted);
+    fw_check(accepted, {
+             tag, ": setup not shown, the Q-Channel request before the reset was not accepted"});
+    fw_check(qreqn == 0 && qacceptn == 0 && qdeny == 0, $sformatf(
+             "%s: setup not shown, qreqn %0d qacceptn %0d qdeny %0d before the reset, expected Q_STOPPED",
+             tag,
+             qreqn,
+             qacceptn,
+             qdeny
+             ));
+
+    dut_reset(ResetCycles, 0);
+    test_pick_setup(curve, tag, 0, jobs);
+    test_pick_stopped(tag);
+    u_qch.release_request();
+    test_pick_finish(tag, jobs);
+  endtask
+
+  // Reset with an EC_MUL open on ring 2 and qreqn high, so the reset clear
+  // starts at once and the rings are set up while it runs
+  task test_pick_sweep(int curve, string tag);
+    rpk_model_pkg::byte_q_t k, p;
+    rpk_ecc_job jobs[$];
+    rpk_ecc_job open;
+    logic [31:0] status;
+    longint unsigned reset_at;
+    int rings[$];
+
+    // EC_MUL open on ring 2
+    fw_clear_logs(tag);
+    ecc_random_scalar(curve, k);
+    ecc_random_point(curve, p);
+    open = ecc_mul(curve, EccVerify, k, p, {tag, "_ring2_open"}, 9);
+    ecc_post(2, open);
+    ecc_doorbell(2);
+    wait_cycles(2000);
+    fw_read(FwRegStatus, status);
+    test_pick_fetches(rings);
+    fw_check(status[1] == 1 && rings.size() == 1 && rings[0] == 2, $sformatf(
+             "%s: setup not shown, STATUS 0x%0h and descriptor fetches from rings %p before the reset, expected a job open on ring 2",
+             tag,
+             status,
+             rings
+             ));
+    fw_check(qreqn == 1, $sformatf("%s: setup not shown, qreqn low before the reset", tag));
+
+    // Rings set up in the reset clear
+    dut_reset(ResetCycles, 1);
+    reset_at = cycle_now();
+    fw_pending[2].delete();
+    test_pick_setup(curve, tag, 1, jobs);
+    fw_read(FwRegStatus, status);
+    $display("NOTE %s: STATUS 0x%0h read %0d cycles after reset", tag, status,
+             cycle_now() - reset_at);
+    fw_check(status[0] == 1 && u_mem.ar_log.size() == 0, $sformatf(
+             "%s: setup not shown, STATUS 0x%0h with %0d reads after the last doorbell, expected SWEEP high and no fetch",
+             tag,
+             status,
+             u_mem.ar_log.size()
+             ));
+    test_pick_finish(tag, jobs);
+  endtask
+
+  // Sets up every ring anew, posts two jobs on each and rings the doorbells
+  // in ring order. The quick setup writes only the low bases and CTRL over
+  // the reset values, because the reset clear is over in about 70 cycles
+  // and a full setup of four rings takes 80.
+  task test_pick_setup(int curve, string tag, bit quick, output rpk_ecc_job jobs[$]);
+    jobs = {};
+    fw_clear_logs(tag);
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++)
+      if (quick) test_pick_shadow(ring);
+      else ecc_ring_setup(ring, EccRingLog2, ring == 0);
+
+    // EC_CHECK and decode reject per ring
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      rpk_model_pkg::byte_q_t p;
+      rpk_ecc_job job;
+      ecc_random_point(curve, p);
+      job = ecc_check(curve, p, $sformatf("%s_ring%0d_check", tag, ring), ring);
+      ecc_post(ring, job);
+      jobs.push_back(job);
+      ecc_random_point(curve, p);
+      job = ecc_check(curve, p, $sformatf("%s_ring%0d_bad_opcode", tag, ring), 4 + ring);
+      job.desc.opcode = 8'h13;
+      ecc_post(ring, job);
+      jobs.push_back(job);
+      fw_check(job.predicted.status == 8'(rpk_pkg::ST_BAD_OPCODE), $sformatf(
+               "%s: model predicts %s for opcode 0x13",
+               tag,
+               rpk_model_pkg::status_name(
+                   job.predicted.status
+               )
+               ));
+    end
+
+    if (quick)
+      for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+        fw_write(fw_ring_reg(ring, FwDescBaseLo), fw_desc_base[ring][31:0]);
+        fw_write(fw_ring_reg(ring, FwCplBaseLo), fw_cpl_base[ring][31:0]);
+        fw_write(fw_ring_reg(ring, FwCtrl), {30'b0, fw_secure[ring], 1'b1});
+      end
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) ecc_doorbell(ring);
+  endtask
+
+  // Ring state of the bench for a ring at its reset values (SIZE 2, high
+  // bases 0) with the usual areas, ring 0 secure
+  function void test_pick_shadow(int ring);
+    fw_desc_base[ring] = FwDescArea + 64'(ring) * 64'h1_0000;
+    fw_cpl_base[ring] = FwCplArea + 64'(ring) * 64'h4000;
+    fw_log2size[ring] = 2;
+    fw_secure[ring] = ring == 0;
+    fw_prod[ring] = 0;
+    fw_prod_phase[ring] = 1;
+    fw_pending[ring].delete();
+    u_mem.fill(fw_cpl_base[ring], 16 << 2, 8'h00);
+    cpl_lo[ring] = fw_cpl_base[ring];
+    cpl_hi[ring] = fw_cpl_base[ring] + 64'(16 << 2) - 1;
+  endfunction
+
+  // The block must still be in Q_STOPPED with nothing fetched after the last
+  // doorbell
+  task test_pick_stopped(string tag);
+    logic [31:0] status;
+    fw_read(FwRegStatus, status);
+    fw_check(
+        qreqn == 0 && qacceptn == 0 && qdeny == 0 && status[1] == 0 && u_mem.ar_log.size() == 0,
+        $sformatf(
+        "%s: setup not shown, qreqn %0d qacceptn %0d qdeny %0d STATUS 0x%0h and %0d reads after the last doorbell, expected Q_STOPPED and no fetch",
+        tag,
+        qreqn,
+        qacceptn,
+        qdeny,
+        status,
+        u_mem.ar_log.size()
+        ));
+  endtask
+
+  // Waits for every ring, checks every record and the fetch order
+  task test_pick_finish(string tag, rpk_ecc_job jobs[$]);
+    int expected[$] = '{1, 2, 3, 0, 1, 2, 3, 0};
+    int rings[$];
+    bit done;
+
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      ecc_wait(ring, EccPickTimeout, done);
+      if (done) ecc_check_ring(ring);
+      else fw_pending[ring].delete();
+    end
+    test_pick_fetches(rings);
+    $display("NOTE %s: descriptor fetches from rings %p", tag, rings);
+    fw_check(fw_same_order(rings, expected), $sformatf(
+             "%s: descriptor fetches from rings %p, expected %p", tag, rings, expected));
+    test_check_prot(jobs, tag);
+    fw_clear_logs(tag);
+  endtask
+
+  // Ring of every descriptor fetch in the AR log, in order
+  function void test_pick_fetches(output int rings[$]);
+    rings = {};
+    foreach (u_mem.ar_log[i])
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      longint unsigned lo = fw_desc_base[ring];
+      longint unsigned hi = lo + 64'(64 * fw_ring_entries(ring));
+      if (u_mem.ar_log[i].addr >= lo && u_mem.ar_log[i].addr < hi) rings.push_back(ring);
+    end
+  endfunction
+
   // VERIFY_FAULT BY A FORCED ZERO
   // A reference run gives the job's length and the ladder's registers. The
   // force holds the results of the multiplier that writes one point at zero
@@ -706,10 +924,14 @@ endclass
 
 // FIRST RESET
 // Rising edges of clk with rst_n low at power-up, or 0 for the bench's
-// ResetCycles. A test with its own first reset starts with qreqn low and
-// raises it itself.
+// reset of ResetCycles cycles with qreqn high. A test with its own first
+// reset starts with qreqn low and raises it itself.
 function automatic int ecc_first_reset_edges(input string name);
-  return (name == "ecc_reset_one_edge") ? 1 : 0;
+  case (name)
+    "ecc_reset_one_edge": return 1;
+    "ecc_reset_round_robin": return ResetCycles;
+    default: return 0;
+  endcase
 endfunction
 
 // DISPATCH
@@ -725,6 +947,7 @@ task automatic run_ecc_test(input string name);
     "ecc_idle": tests.test_idle();
     "ecc_reset": tests.test_reset();
     "ecc_reset_one_edge": tests.test_reset_one_edge();
+    "ecc_reset_round_robin": tests.test_reset_round_robin();
     "ecc_verify_fault": tests.test_verify_fault();
     "ecc_scoreboard": tests.test_scoreboard();
     default: begin
