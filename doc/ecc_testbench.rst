@@ -58,9 +58,11 @@ only through its handshake.
 The tests are methods of ``rpk_ecc_tests``, ``rpk_ecc_tests_errors`` and
 ``rpk_ecc_tests_corner``, which derive in turn from ``rpk_ecc_fw`` and the
 engine's ``rpk_fw``. ``run_ecc_test`` dispatches on ``+T``. The main process
-resets the design and the memory for 16 cycles, or for the first edge of
-``clk`` alone in ``ecc_reset_one_edge``, runs the test, waits two cycles and
-gives the verdict. The run prints ``TEST <name> SEED=<seed>
+resets the design and the memory for 16 cycles, runs the test, waits two
+cycles and gives the verdict. In ``ecc_reset_one_edge`` that first reset is
+the first edge of ``clk`` alone, and in ``ecc_reset_round_robin`` it keeps its
+length but has ``qreqn`` low from the start, so both tests begin in
+Q_STOPPED. The run prints ``TEST <name> SEED=<seed>
 PASS`` and ends with ``$finish``, or prints ``FAIL errors=<n>`` and ends with
 ``$fatal``. The error count adds ``tb_error``, the memory, TRNG and
 Q-Channel models, both port checkers, the scalar scoreboard, the idle
@@ -433,14 +435,18 @@ of *Design review*, section Elliptic-curve engine.
        ``BAD_OPCODE`` descriptor, and every doorbell is rung. Ring 0 counts
        as served last after reset, so the descriptor fetches in the AR log
        must come from rings 1, 2, 3, 0, 1, 2, 3, 0, and every record must
-       match the model. The first part follows the run's first reset, 16
-       edges of ``clk`` with ``qreqn`` low, and sets up in Q_STOPPED. The
+       match the model. The first part follows the run's first reset,
+       held with ``qreqn`` low, and sets up in Q_STOPPED. The
        second follows a job on ring 3 alone and an accepted request, resets
        with ``qreqn`` held low and sets up in Q_STOPPED. The third resets
        2,000 cycles into an ``EC_MUL`` on ring 2 with ``qreqn`` high and
        sets up the rings from their reset values while the reset clear
        runs, which ``STATUS.SWEEP`` must show after the last doorbell. A
-       part whose setup state cannot be shown fails.
+       part whose setup state cannot be shown fails. A deliberate test bug
+       on a copy of the design, which leaves the scheduler's served-last
+       ring out of reset, fails the second and third parts on all four
+       seeds and the first on seeds 840, 841 and 843, whose random
+       power-up value of that ring was not 0.
      - Operation (round-robin order), Reset
    * - ``ecc_qch``
      - 256, seed 51

@@ -612,7 +612,7 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     ecc_finish(tag);
   endtask
 
-  // Power-up reset of ResetCycles edges with qreqn low (see
+  // Power-up reset of the usual length with qreqn low (see
   // ecc_first_reset_edges)
   task test_pick_power_up(int curve, string tag);
     rpk_ecc_job jobs[$];
@@ -929,7 +929,7 @@ endclass
 function automatic int ecc_first_reset_edges(input string name);
   case (name)
     "ecc_reset_one_edge": return 1;
-    "ecc_reset_round_robin": return ResetCycles;
+    "ecc_reset_round_robin": return ResetCycles + 1;
     default: return 0;
   endcase
 endfunction
