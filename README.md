@@ -178,7 +178,7 @@ row:
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs), engine | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
-| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 1,861 s (31.0 min) on 8 cores and 6,428 s (107 min) on 2 cores, 542 passed and 0 failed in each (both missed) | `.ci/run` |
+| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 2,123 s (35.4 min) on 8 cores and 7,596 s (127 min) on 2 cores, 550 passed and 0 failed in each (both missed) | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on commit 7e997f2 (RTL unchanged since) |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on commit 7e997f2 (RTL unchanged since) |
@@ -292,12 +292,12 @@ weakness. A failing test that is listed as a known issue carries
   `KEY_LOAD` and of a secret job. No top-level test runs on the ASAP7
   macro models, because the top-level testbench reads the behavioural
   arrays by name.
-- `.ci/run` takes 1,861 s (31.0 min) on eight cores and 6,428 s (107 min)
-  held to two cores, above the aims of 30 and 90 minutes. Nearly all of it
-  is simulation (the engine's list on the coverage build, the
-  elliptic-curve engine's constant-time groups of 1,200 `EC_MUL` jobs) and
-  the mutant builds, each of which links its bench with link-time
-  optimization.
+- `.ci/run` takes 2,123 s (35.4 min) on eight cores and 7,596 s (127 min)
+  held to two cores, above the aims of 30 and 90 minutes, and on two cores
+  also above the 120-minute limit of a CI run. Nearly all of it is
+  simulation (the engine's list on the coverage build, the elliptic-curve
+  engine's constant-time groups of 1,200 `EC_MUL` jobs) and the mutant
+  builds, each of which links its bench with link-time optimization.
 - The TRNG test accepts a timeout after T - 1 or T cycles of starvation.
 - The cross-shard constant-time comparison of `make test` compares the
   shards that printed counts and fails on a missing count line, but a shard
