@@ -449,9 +449,13 @@ class rpk_ecc_fw extends rpk_fw;
   // The idle monitor takes AWs into a completion area for records
   task ecc_ring_setup(int ring, int log2size, bit secure);
     fw_ring_setup(ring, log2size, secure);
-    cpl_lo[ring] = fw_cpl_base[ring];
-    cpl_hi[ring] = fw_cpl_base[ring] + 64'(16 << log2size) - 1;
+    ecc_watch_records(ring);
   endtask
+
+  function void ecc_watch_records(int ring);
+    cpl_lo[ring] = fw_cpl_base[ring];
+    cpl_hi[ring] = fw_cpl_base[ring] + 64'(16 << fw_log2size[ring]) - 1;
+  endfunction
 
   function void ecc_finish(string where);
     fw_check_writes(where);

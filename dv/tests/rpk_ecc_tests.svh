@@ -636,7 +636,7 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     ecc_random_point(curve, p);
     last = ecc_check(curve, p, {tag, "_ring3_alone"}, 5);
     ecc_run_one(3, last, EccPickTimeout);
-    test_pick_fetches(rings);
+    fw_fetch_rings(rings);
     fw_check(rings.size() == 1 && rings[0] == 3, $sformatf(
              "%s: setup not shown, the job before the reset gave descriptor fetches from rings %p, expected ring 3 alone",
              tag,
@@ -683,7 +683,7 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     ecc_doorbell(2);
     wait_cycles(2000);
     fw_read(FwRegStatus, status);
-    test_pick_fetches(rings);
+    fw_fetch_rings(rings);
     fw_check(status[1] == 1 && rings.size() == 1 && rings[0] == 2, $sformatf(
              "%s: setup not shown, STATUS 0x%0h and descriptor fetches from rings %p before the reset, expected a job open on ring 2",
              tag,
@@ -716,9 +716,13 @@ class rpk_ecc_tests extends rpk_ecc_fw;
   task test_pick_setup(int curve, string tag, bit quick, output rpk_ecc_job jobs[$]);
     jobs = {};
     fw_clear_logs(tag);
-    for (int ring = 0; ring < rpk_pkg::NumRings; ring++)
-      if (quick) test_pick_shadow(ring);
-      else ecc_ring_setup(ring, EccRingLog2, ring == 0);
+    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+      if (quick) begin
+        // SIZE and the high bases keep their reset values
+        fw_ring_state(ring, fw_desc_area(ring), fw_cpl_area(ring), 2, ring == 0);
+        ecc_watch_records(ring);
+      end else ecc_ring_setup(ring, EccRingLog2, ring == 0);
+    end
 
     // EC_CHECK and decode reject per ring
     for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
@@ -751,21 +755,6 @@ class rpk_ecc_tests extends rpk_ecc_fw;
     for (int ring = 0; ring < rpk_pkg::NumRings; ring++) ecc_doorbell(ring);
   endtask
 
-  // Ring state of the bench for a ring at its reset values (SIZE 2, high
-  // bases 0) with the usual areas, ring 0 secure
-  function void test_pick_shadow(int ring);
-    fw_desc_base[ring] = FwDescArea + 64'(ring) * 64'h1_0000;
-    fw_cpl_base[ring] = FwCplArea + 64'(ring) * 64'h4000;
-    fw_log2size[ring] = 2;
-    fw_secure[ring] = ring == 0;
-    fw_prod[ring] = 0;
-    fw_prod_phase[ring] = 1;
-    fw_pending[ring].delete();
-    u_mem.fill(fw_cpl_base[ring], 16 << 2, 8'h00);
-    cpl_lo[ring] = fw_cpl_base[ring];
-    cpl_hi[ring] = fw_cpl_base[ring] + 64'(16 << 2) - 1;
-  endfunction
-
   // The block must still be in Q_STOPPED with nothing fetched after the last
   // doorbell
   task test_pick_stopped(string tag);
@@ -795,24 +784,13 @@ class rpk_ecc_tests extends rpk_ecc_fw;
       if (done) ecc_check_ring(ring);
       else fw_pending[ring].delete();
     end
-    test_pick_fetches(rings);
+    fw_fetch_rings(rings);
     $display("NOTE %s: descriptor fetches from rings %p", tag, rings);
     fw_check(fw_same_order(rings, expected), $sformatf(
              "%s: descriptor fetches from rings %p, expected %p", tag, rings, expected));
     test_check_prot(jobs, tag);
     fw_clear_logs(tag);
   endtask
-
-  // Ring of every descriptor fetch in the AR log, in order
-  function void test_pick_fetches(output int rings[$]);
-    rings = {};
-    foreach (u_mem.ar_log[i])
-    for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
-      longint unsigned lo = fw_desc_base[ring];
-      longint unsigned hi = lo + 64'(64 * fw_ring_entries(ring));
-      if (u_mem.ar_log[i].addr >= lo && u_mem.ar_log[i].addr < hi) rings.push_back(ring);
-    end
-  endfunction
 
   // VERIFY_FAULT BY A FORCED ZERO
   // A reference run gives the job's length and the ladder's registers. The

@@ -160,7 +160,13 @@ class rpk_fw;
     fw_write(fw_ring_reg(ring, FwCplBaseHi), {24'b0, cpl_base[39:32]});
     fw_write(fw_ring_reg(ring, FwIrqStatus), 32'h3);
     fw_write(fw_ring_reg(ring, FwIrqEnable), irq_enable ? 32'h3 : 32'h0);
+    fw_ring_state(ring, desc_base, cpl_base, log2size, secure);
+    fw_write(fw_ring_reg(ring, FwCtrl), {30'b0, secure, 1'b1});
+  endtask
 
+  // Bench copy of a ring's setup, for a new or just reset ring
+  function void fw_ring_state(int ring, longint unsigned desc_base, longint unsigned cpl_base,
+                              int log2size, bit secure);
     // Zeroed records let a poll tell a new record from an old one
     u_mem.fill(cpl_base, 16 << log2size, 8'h00);
 
@@ -171,13 +177,18 @@ class rpk_fw;
     fw_prod[ring] = 0;
     fw_prod_phase[ring] = 1;
     fw_pending[ring].delete();
+  endfunction
 
-    fw_write(fw_ring_reg(ring, FwCtrl), {30'b0, secure, 1'b1});
-  endtask
+  function longint unsigned fw_desc_area(int ring);
+    return FwDescArea + 64'(ring) * 64'h1_0000;
+  endfunction
+
+  function longint unsigned fw_cpl_area(int ring);
+    return FwCplArea + 64'(ring) * 64'h4000;
+  endfunction
 
   task fw_ring_setup(int ring, int log2size, bit secure, bit irq_enable = 1);
-    fw_ring_setup_at(ring, FwDescArea + 64'(ring) * 64'h1_0000, FwCplArea + 64'(ring) * 64'h4000,
-                     log2size, secure, irq_enable);
+    fw_ring_setup_at(ring, fw_desc_area(ring), fw_cpl_area(ring), log2size, secure, irq_enable);
   endtask
 
   task fw_ring_enable(int ring, bit enable);
@@ -358,6 +369,18 @@ class rpk_fw;
   endtask
 
   // RECORD CHECKS
+  // Ring of every descriptor fetch in the AR log, in order
+  function void fw_fetch_rings(output int rings[$]);
+    rings = {};
+    foreach (u_mem.ar_log[i]) begin
+      for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
+        longint unsigned offset = u_mem.ar_log[i].addr - fw_desc_base[ring];
+        if (u_mem.ar_log[i].addr >= fw_desc_base[ring] && offset < 64'(64 * fw_ring_entries(ring)))
+          rings.push_back(ring);
+      end
+    end
+  endfunction
+
   function bit fw_same_order(int x[$], int y[$]);
     if (x.size() != y.size()) return 0;
     foreach (x[i]) if (x[i] != y[i]) return 0;

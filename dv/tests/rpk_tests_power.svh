@@ -600,13 +600,7 @@ class rpk_tests_power extends rpk_tests_keys;
       if (done) fw_check_ring(ring);
       else fw_pending[ring].delete();
     end
-    foreach (u_mem.ar_log[k]) begin
-      for (int ring = 0; ring < rpk_pkg::NumRings; ring++) begin
-        longint unsigned offset = u_mem.ar_log[k].addr - fw_desc_base[ring];
-        if (u_mem.ar_log[k].addr >= fw_desc_base[ring] && offset < 64'(64 * fw_ring_entries(ring)))
-          order.push_back(ring);
-      end
-    end
+    fw_fetch_rings(order);
     fw_check(fw_same_order(order, expected_order), $sformatf(
              "%s: descriptor fetch order %p, expected %p", where, order, expected_order));
   endtask
