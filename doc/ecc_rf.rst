@@ -14,6 +14,13 @@ against the routine table. This matters most for the two multipliers, which
 take their stream words in fixed slots and cannot stall. Each read is a
 registered 256:1 word multiplexer, which fits the 400 MHz clock.
 
+The words are held in eight banks of four registers (``rpk_ecc_rf_bank``),
+so that each bank can be laid out as a block. A bank takes every write port
+with an enable decoded from the upper three address bits and has a 32:1
+word multiplexer for each of the seven read ports. The file selects the
+bank outputs of each read with an 8:1 multiplexer, applies the same-cycle
+write bypass and registers the result, so the banks change no port timing.
+
 Ports
 -----
 

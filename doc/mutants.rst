@@ -655,6 +655,10 @@ one names its files:
      - 20
      - 1
 
+The write loop of m39 has since moved with the storage into
+``rpk_ecc_rf_bank.sv``, and the row names the line there, with the same
+fault.
+
 The slot generator ``rpk_mont_gen`` is shared with the exponentiation
 engine. It is drawn under ecc_mul too, because the field multipliers run on
 it, and its lines already in the table (m08 and m22) are not drawn again.
@@ -700,7 +704,7 @@ m53 m68``).
    * - m39
      - ecc_rf
      - control
-     - ``rpk_ecc_rf.sv:99``
+     - ``rpk_ecc_rf_bank.sv:26``
      - ``>=``
      - ``>``
      - ``unit:ecc_mul``

@@ -30,6 +30,7 @@ rtl/mont/rpk_mont_mul64.sv
 rtl/mont/rpk_mont_mul_lo.sv
 rtl/mont/rpk_mont_gen.sv
 rtl/mont/rpk_mont.sv
+rtl/ecc/rpk_ecc_rf_bank.sv
 rtl/ecc/rpk_ecc_rf.sv
 rtl/ecc/rpk_ecc_mul.sv
 rtl/ecc/rpk_ecc_alu.sv

@@ -485,6 +485,15 @@ module rpk_ecc_tb;
   localparam int RfWords = 256;
   localparam int RfRegWords = 8;
 
+  // Register-file words in address order, gathered from the banks.
+  logic [63:0] rf_words[RfWords];
+
+  for (genvar b = 0; b < rpk_ecc_pkg::RfBanks; b++) begin : g_rf_bank
+    for (genvar i = 0; i < RfWords / rpk_ecc_pkg::RfBanks; i++) begin : g_word
+      assign rf_words[b*(RfWords/rpk_ecc_pkg::RfBanks)+i] = dut.u_rf.g_bank[b].u_bank.word_q[i];
+    end
+  end
+
   function automatic void ecc_note_word(string name, int index, logic [63:0] value, ref int nonzero,
                                         ref string first);
     if (value === '0) return;
@@ -495,7 +504,7 @@ module rpk_ecc_tb;
   function automatic void ecc_state_nonzero(output int nonzero, output string first);
     nonzero = 0;
     first   = "";
-    for (int w = 0; w < RfWords; w++) ecc_note_word("rf", w, dut.u_rf.word_q[w], nonzero, first);
+    for (int w = 0; w < RfWords; w++) ecc_note_word("rf", w, rf_words[w], nonzero, first);
     for (int p = 0; p < 3; p++) begin
       ecc_note_word("rf read a", p, dut.u_rf.rd_data_a_q[p], nonzero, first);
       ecc_note_word("rf read b", p, dut.u_rf.rd_data_b_q[p], nonzero, first);

@@ -16,6 +16,13 @@ package rpk_ecc_pkg;
   // Cycles from a read request on a register-file port to its data.
   localparam int unsigned RfReadLat = 1;
 
+  // REGISTER-FILE BANKS
+  // The words are split into banks of four registers, each laid out as a block.
+  localparam int unsigned RfBanks = 8;
+  localparam int unsigned RfBankAw = RegW + RegWordW - $clog2(RfBanks);
+  localparam int unsigned RfWriters = 4;  // mont0, mont1, ALU, DMA
+  localparam int unsigned RfReads = 7;  // a and b of mont0, mont1 and the ALU, then the DMA
+
   // CURVES
   // Carried in the descriptor's slot field. Other values give BAD_CURVE.
   typedef enum logic [1:0] {

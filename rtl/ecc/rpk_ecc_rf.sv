@@ -12,10 +12,9 @@ module rpk_ecc_rf
           rpk_ecc_rf_port_if.rf alu_port
 );
 
-  localparam int unsigned NumWords = NumRegs * RegWords;
   localparam int unsigned WaddrW = RegW + RegWordW;  // word address {register, word}
   localparam int unsigned Ports = 3;  // mont0, mont1, ALU
-  localparam int unsigned Writers = Ports + 1;  // and the DMA, lowest priority
+  localparam int unsigned Writers = RfWriters;  // the units, then the DMA, lowest priority
   localparam int unsigned WinW = HalfAw - 6;  // window select above the 64-word index
 
   typedef logic [WaddrW-1:0] waddr_t;
@@ -87,25 +86,46 @@ module rpk_ecc_rf
     wr_data[3] = dma_port.wdata;
   end
 
-  // STORAGE
-  // Every word has its own write enable, so no port ever waits. Two writes to
-  // one word never come from the sequencer, and mont0 wins if they did.
-  logic [WordW-1:0] word_q[NumWords];
+  // BANKS
+  // The upper address bits pick a bank of four registers. Each bank takes
+  // every write with its own enables and serves every read port, and the
+  // bank outputs are selected here.
+  localparam int unsigned BankSelW = WaddrW - RfBankAw;
+  localparam int unsigned DmaRead = RfReads - 1;
 
-  always_ff @(posedge clk) begin
-    if (clearing_q) begin
-      for (int w = 0; w < NumWords; w++) word_q[w] <= '0;
-    end else begin
-      for (int k = Writers - 1; k >= 0; k--) begin
-        if (wr_en[k]) word_q[wr_addr[k]] <= wr_data[k];
-      end
+  logic [RfReads-1:0][RfBankAw-1:0] bank_rd_addr;
+  logic [RfBanks-1:0][RfReads-1:0][WordW-1:0] bank_rd_data;
+
+  for (genvar b = 0; b < RfBanks; b++) begin : g_bank
+    logic [Writers-1:0] bank_wr_en;
+    logic [Writers-1:0][RfBankAw-1:0] bank_wr_addr;
+    logic [Writers-1:0][WordW-1:0] bank_wr_data;
+
+    for (genvar k = 0; k < Writers; k++) begin : g_write
+      assign bank_wr_en[k]   = wr_en[k] && wr_addr[k][WaddrW-1-:BankSelW] == BankSelW'(b);
+      assign bank_wr_addr[k] = wr_addr[k][RfBankAw-1:0];
+      assign bank_wr_data[k] = wr_data[k];
     end
+
+    rpk_ecc_rf_bank u_bank (
+        .clk    (clk),
+        .clear  (clearing_q),
+        .wr_en  (bank_wr_en),
+        .wr_addr(bank_wr_addr),
+        .wr_data(bank_wr_data),
+        .rd_addr(bank_rd_addr),
+        .rd_data(bank_rd_data[b])
+    );
   end
 
+  function automatic logic [WordW-1:0] bank_word(logic [BankSelW-1:0] bank, int unsigned read);
+    return bank_rd_data[bank][read];
+  endfunction
+
   // A read of a word written in the same cycle returns the new word.
-  function automatic logic [WordW-1:0] read_word(waddr_t addr);
+  function automatic logic [WordW-1:0] read_word(waddr_t addr, int unsigned read);
     logic [WordW-1:0] value;
-    value = word_q[addr];
+    value = bank_word(addr[WaddrW-1-:BankSelW], read);
     for (int k = Writers - 1; k >= 0; k--) begin
       if (wr_en[k] && wr_addr[k] == addr) value = wr_data[k];
     end
@@ -129,14 +149,19 @@ module rpk_ecc_rf
     rd_addr_b[2] = {alu_port.rd_reg_b, alu_port.rd_word};
   end
 
+  for (genvar p = 0; p < Ports; p++) begin : g_read
+    assign bank_rd_addr[2*p]   = rd_addr_a[p][RfBankAw-1:0];
+    assign bank_rd_addr[2*p+1] = rd_addr_b[p][RfBankAw-1:0];
+  end
+
   always_ff @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       if (clearing_q) begin
         rd_data_a_q[p] <= '0;
         rd_data_b_q[p] <= '0;
       end else if (rd_en[p]) begin
-        rd_data_a_q[p] <= read_word(rd_addr_a[p]);
-        rd_data_b_q[p] <= read_word(rd_addr_b[p]);
+        rd_data_a_q[p] <= read_word(rd_addr_a[p], 2 * p);
+        rd_data_b_q[p] <= read_word(rd_addr_b[p], 2 * p + 1);
       end
     end
   end
@@ -165,13 +190,16 @@ module rpk_ecc_rf
     end
   end
 
+  assign bank_rd_addr[DmaRead] = dma_addr_q[RfBankAw-1:0];
+
   always_ff @(posedge clk) begin
     if (dma_grant) begin
       dma_hit_q  <= dma_hit;
       dma_addr_q <= {dma_reg, dma_word};
     end
     if (clearing_q) dma_rdata_q <= '0;
-    else if (dma_read_q) dma_rdata_q <= dma_hit_q ? word_q[dma_addr_q] : '0;
+    else if (dma_read_q)
+      dma_rdata_q <= dma_hit_q ? bank_word(dma_addr_q[WaddrW-1-:BankSelW], DmaRead) : '0;
   end
 
   assign dma_port.rvalid = dma_rvalid_q;

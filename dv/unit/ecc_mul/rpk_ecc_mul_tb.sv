@@ -48,6 +48,15 @@ module rpk_ecc_mul_tb;
       .alu_port  (alu_port)
   );
 
+  // Register-file words in address order, gathered from the banks.
+  logic [WordW-1:0] rf_words[NumWords];
+
+  for (genvar b = 0; b < RfBanks; b++) begin : g_rf_bank
+    for (genvar i = 0; i < NumWords / RfBanks; i++) begin : g_word
+      assign rf_words[b*(NumWords/RfBanks)+i] = u_rf.g_bank[b].u_bank.word_q[i];
+    end
+  end
+
   rpk_ecc_mul u_mul (
       .clk       (clk),
       .mont_clk  (mont_clk),
@@ -351,7 +360,7 @@ module rpk_ecc_mul_tb;
     int unsigned dirty = 0, total = 0;
     for (int w = 0; w < int'(NumWords); w++) begin
       total++;
-      if (u_rf.word_q[w] !== '0) dirty++;
+      if (rf_words[w] !== '0) dirty++;
     end
     for (int p = 0; p < 3; p++) begin
       total += 2;

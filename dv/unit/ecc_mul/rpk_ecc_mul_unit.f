@@ -14,6 +14,7 @@ rtl/mont/rpk_mont_mul64.sv
 rtl/mont/rpk_mont_mul_lo.sv
 rtl/mont/rpk_mont.sv
 rtl/mont/rpk_mont_gen.sv
+rtl/ecc/rpk_ecc_rf_bank.sv
 rtl/ecc/rpk_ecc_rf.sv
 rtl/ecc/rpk_ecc_mul.sv
 dv/checkers/rpk_mont_checker.sv
