@@ -10,8 +10,9 @@ export DESIGN_NAME = $(RPK_UNIT)
 export DESIGN_NICKNAME = rpk_$(patsubst rpk_%,%,$(RPK_UNIT))
 
 # SOURCES
-# The elliptic-curve engine's own units (rpk_ecc_*) take its file list.
-RPK_FILE_LIST = $(if $(filter rpk_ecc_%,$(RPK_UNIT)),rpk_ecc.f,rpk.f)
+# The elliptic-curve engine's own units (rpk_ecc_*) and the variant ecc of a
+# shared unit take its file list.
+RPK_FILE_LIST = $(if $(filter rpk_ecc_%,$(RPK_UNIT))$(filter ecc,$(FLOW_VARIANT)),rpk_ecc.f,rpk.f)
 export VERILOG_FILES = $(addprefix $(RPK_ROOT)/,$(filter %.sv,$(shell cat $(RPK_ROOT)/rtl/$(RPK_FILE_LIST))))
 export VERILOG_DEFINES = -D RPK_ASAP7
 export SDC_FILE = $(RPK_ROOT)/syn/pnr/rpk_unit.sdc
@@ -21,6 +22,16 @@ export SYNTH_ARGS = -noabc
 # Every unit below the top has interface ports, which the layout flattens
 # into one pin per signal.
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+# VARIANTS
+# The elliptic-curve engine's host and power control are the engine's
+# modules with the parameters of rpk_ecc_top, laid out as the variant ecc.
+# GateCount is EccNumGates of rpk_ecc_pkg.
+RPK_ECC_PARAMS_rpk_host = -G Ecc=1
+RPK_ECC_PARAMS_rpk_pwr = -G GateCount=6
+ifeq ($(FLOW_VARIANT),ecc)
+  export SYNTH_SLANG_ARGS += $(RPK_ECC_PARAMS_$(RPK_UNIT))
+endif
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
@@ -39,9 +50,13 @@ export MACRO_PLACE_HALO = 2 2
 # BLOCKS
 # rpk_mont is too large to route in one piece, so its two 64x64 multipliers
 # are laid out first and placed in it as macros, and the pair takes both
-# multipliers as macros in turn. A block's layout must have run first.
+# multipliers as macros in turn. The elliptic-curve engine's multiplier
+# unit takes the same rpk_mont block, and its register file takes its eight
+# banks as blocks. A block's layout must have run first.
 RPK_BLOCKS_rpk_mont = rpk_mont_mul64
 RPK_BLOCKS_rpk_mont_pair = rpk_mont
+RPK_BLOCKS_rpk_ecc_mul = rpk_mont
+RPK_BLOCKS_rpk_ecc_rf = rpk_ecc_rf_bank
 RPK_BLOCKS = $(RPK_BLOCKS_$(RPK_UNIT))
 ifneq ($(RPK_BLOCKS),)
   # A block's own source is left out, so the instances bind to the cell of
@@ -55,9 +70,34 @@ ifneq ($(RPK_BLOCKS),)
 endif
 
 # The macro placer finds no partition for the pair's two large blocks, so
-# the pair's macros are placed by a script.
-ifeq ($(RPK_UNIT),rpk_mont_pair)
+# the pair's macros are placed by a script. The elliptic-curve multiplier
+# unit takes the same script, and its die is sized to the two blocks side
+# by side, so that no empty half of a square die is filled with tap cells.
+ifneq ($(filter $(RPK_UNIT),rpk_mont_pair rpk_ecc_mul),)
   export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_mont_pair.tcl
+endif
+ifeq ($(RPK_UNIT),rpk_ecc_mul)
+  export DIE_AREA = 0 0 520 275
+  export CORE_AREA = 2 2 518 273
+  export CORE_UTILIZATION =
+endif
+
+# Every word of a register-file bank feeds seven read multiplexers, so the
+# bank has about three times the wire of a multiplier block per cell. At 40
+# percent the router was left with 9,000 violations after two iterations,
+# so the bank is placed sparser.
+ifeq ($(RPK_UNIT),rpk_ecc_rf_bank)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.45
+endif
+
+# The register file's eight banks are placed by a script in a grid of two
+# rows. The utilization counts the banks, so 70 percent leaves channels of
+# about 15 um around them for the bank select and bypass logic.
+ifeq ($(RPK_UNIT),rpk_ecc_rf)
+  export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_ecc_rf.tcl
+  export CORE_UTILIZATION = 70
+  export CORE_ASPECT_RATIO = 0.5
 endif
 
 # The scratchpad is nearly all SRAM. At 40 percent utilization the placer
@@ -80,14 +120,16 @@ endif
 # layer above, and gives fakeram and fakeregfile their own M4 to M5 grid.
 RPK_BLOCK_LAYER_rpk_mont = M5
 RPK_BLOCK_LAYER_rpk_mont_pair = M6
-ifeq ($(RPK_UNIT),rpk_mont_mul64)
+RPK_BLOCK_LAYER_rpk_ecc_mul = M6
+RPK_BLOCK_LAYER_rpk_ecc_rf = M5
+ifneq ($(filter $(RPK_UNIT),rpk_mont_mul64 rpk_ecc_rf_bank),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
   export MAX_ROUTING_LAYER = M5
 else ifneq ($(RPK_BLOCKS),)
   export PDN_TCL = $(RPK_ROOT)/syn/pnr/pdn_parent.tcl
   export RPK_BLOCK_LAYER = $(RPK_BLOCK_LAYER_$(RPK_UNIT))
 endif
-ifeq ($(RPK_UNIT),rpk_mont)
+ifneq ($(filter $(RPK_UNIT),rpk_mont rpk_ecc_rf),)
   export MAX_ROUTING_LAYER = M6
 endif
 
@@ -100,7 +142,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LI
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 

@@ -1,12 +1,12 @@
 # PER-CORNER TIMING
-# The stock final report takes the worst of both corners, so setup at WC,
-# hold at both corners and the unconstrained endpoints are written here on
-# the extracted layout.
+# The stock final report takes the worst of both corners, so setup and hold
+# at each corner and the unconstrained endpoints are written here on the
+# extracted layout.
 set report $::env(REPORTS_DIR)/6_corners.rpt
 set channel [open $report w]
 close $channel
 
-foreach {check corner} {max WC min BC min WC} {
+foreach {check corner} {max WC max BC min BC min WC} {
   set channel [open $report a]
   puts $channel "CHECK $check $corner"
   close $channel

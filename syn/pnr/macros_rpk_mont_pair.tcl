@@ -1,8 +1,9 @@
 # PAIR MACRO PLACEMENT
-# rpk_mont has its pins on its left and bottom edges, so mont0 is mirrored
-# and both multipliers face the channel between them, where the operand
-# file and the pair control are placed. The space below the blocks takes
-# the routes to their bottom pins.
+# Serves rpk_mont_pair and rpk_ecc_mul. rpk_mont has its pins on its left
+# and bottom edges, so mont0 is mirrored and both multipliers face the
+# channel between them, where the operand file (pair only) and the control
+# are placed. The space below the blocks takes the routes to their bottom
+# pins.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]

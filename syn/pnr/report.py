@@ -9,6 +9,7 @@ variant = sys.argv[3] if len(sys.argv) > 3 else "base"
 logs = work / "logs" / "asap7" / unit / variant
 reports = work / "reports" / "asap7" / unit / variant
 results = work / "results" / "asap7" / unit / variant
+label = unit if variant == "base" else f"{unit}_{variant}"
 
 # Endpoints with no check by intent: the first qreqn synchronizer flop, fed
 # only by a false path, and the gated clock outputs, which are clocks.
@@ -21,7 +22,7 @@ def result(check, passed, detail=""):
     global failed
     failed |= not passed
     verdict = "PASS" if passed else "FAIL"
-    print(f"RESULT {verdict} pnr_{unit}_{check}" + (f" ({detail})" if detail else ""))
+    print(f"RESULT {verdict} pnr_{label}_{check}" + (f" ({detail})" if detail else ""))
 
 
 def load_json(path):
@@ -87,7 +88,7 @@ if corners_rpt.is_file():
             continue
         unparsed.append(line)
 
-expected = ["max WC", "min BC", "min WC", "unconstrained", "end"]
+expected = ["max WC", "max BC", "min BC", "min WC", "unconstrained", "end"]
 complete = all(name in sections for name in expected) and not unparsed
 result("corner_report", complete,
        "" if complete else f"missing sections or {len(unparsed)} unparsed lines in {corners_rpt}")
@@ -95,7 +96,8 @@ for line in unparsed[:5]:
     print(f"    unparsed: {line}")
 
 figures = {}
-for check, name in (("max WC", "setup_wc"), ("min BC", "hold_bc"), ("min WC", "hold_wc")):
+for check, name in (("max WC", "setup_wc"), ("max BC", "setup_bc"), ("min BC", "hold_bc"),
+                    ("min WC", "hold_wc")):
     section = sections.get(check)
     if not section or not section["worst"]:
         result(name, False, "no slack reported")
@@ -120,16 +122,16 @@ def metric(name):
 
 
 time_text = ""
-time_file = work / f"{unit}.time"
+time_file = work / f"{label}.time"
 if time_file.is_file():
     time_text = time_file.read_text()
 wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", time_text)
 rss = re.search(r"Maximum resident set size \(kbytes\): (\d+)", time_text)
-print(f"pnr {unit}: cells {metric('finish__design__instance__count__stdcell')}, "
+print(f"pnr {label}: cells {metric('finish__design__instance__count__stdcell')}, "
       f"macros {metric('finish__design__instance__count__macros')}, "
       f"core {metric('finish__design__core__area')} um^2, "
       f"utilization {metric('finish__design__instance__utilization')}, "
-      f"setup WC {figures.get('setup_wc')}, hold BC {figures.get('hold_bc')}, "
+      f"setup WC {figures.get('setup_wc')}, setup BC {figures.get('setup_bc')}, hold BC {figures.get('hold_bc')}, "
       f"hold WC {figures.get('hold_wc')}, DRC {drc}, all routed {routed}, "
       f"wall {wall.group(1) if wall else None}, "
       f"peak {int(rss.group(1)) // 1024 if rss else None} MB")

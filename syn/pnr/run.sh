@@ -9,13 +9,18 @@ export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
 
 # Largest first, each block ahead of the unit that places it as a macro.
-units="rpk_mont_mul64 rpk_mont rpk_mont_pair rpk_addinv rpk_dma rpk_host rpk_expseq rpk_spad rpk_pwr"
+engine_units="rpk_mont_mul64 rpk_mont rpk_mont_pair rpk_addinv rpk_dma rpk_host rpk_expseq rpk_spad rpk_pwr"
 
-# Elliptic-curve engine, UNIT=ecc. rpk_ecc_rf (about 215,000 cells) is
-# left out until it is split, and rpk_ecc_mul until it has a setup that
-# places its two rpk_mont blocks.
-ecc_units="rpk_ecc_alu rpk_ecc_seq"
-[ "$unit" != ecc ] || unit=$ecc_units
+# Elliptic-curve engine, UNIT=ecc. rpk_ecc_mul places the rpk_mont block of
+# the engine's list, which must have run first in the same work folder. Its
+# host and power control are the engine's modules with other parameters,
+# laid out as the flow variant ecc (name:variant).
+ecc_units="rpk_ecc_mul rpk_ecc_rf_bank rpk_ecc_rf rpk_ecc_seq rpk_ecc_alu rpk_host:ecc rpk_pwr:ecc"
+
+case $unit in
+  "") unit="$engine_units $ecc_units" ;;
+  ecc) unit=$ecc_units ;;
+esac
 
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
@@ -31,14 +36,21 @@ if [ "$unit" = rpk_top ]; then
 fi
 
 status=0
-for name in ${unit:-$units}; do
-  log=$work/$name.log
+for entry in $unit; do
+  name=${entry%%:*}
+  variant=base
+  label=$name
+  if [ "$entry" != "$name" ]; then
+    variant=${entry#*:}
+    label=${name}_$variant
+  fi
+  log=$work/$label.log
   start=$(date +%s)
   rc=0
-  /usr/bin/time -v -o "$work/$name.time" "${flow[@]}" RPK_UNIT="$name" finish generate_abstract \
-    > "$log" 2>&1 || rc=$?
-  echo "pnr $name: flow exit $rc after $(( $(date +%s) - start )) s, log $log"
-  python3 "$pnr_dir/report.py" "$work" "$name" || status=1
+  /usr/bin/time -v -o "$work/$label.time" "${flow[@]}" RPK_UNIT="$name" FLOW_VARIANT="$variant" \
+    finish generate_abstract > "$log" 2>&1 || rc=$?
+  echo "pnr $label: flow exit $rc after $(( $(date +%s) - start )) s, log $log"
+  python3 "$pnr_dir/report.py" "$work" "$name" "$variant" || status=1
   [ "$rc" -eq 0 ] || status=1
 done
 exit $status
