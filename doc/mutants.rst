@@ -712,7 +712,7 @@ m53 m68``).
    * - m40
      - ecc_mul
      - control
-     - ``rpk_ecc_mul.sv:121``
+     - ``rpk_ecc_mul.sv:134``
      - ``1'b1``
      - ``1'b0``
      - ``eqy:ecc_mul``
@@ -832,7 +832,7 @@ m53 m68``).
    * - m55
      - ecc_mul
      - datapath
-     - ``rpk_ecc_mul.sv:126``
+     - ``rpk_ecc_mul.sv:139``
      - ``1'b0``
      - ``1'b1``
      - ``unit:ecc_mul``

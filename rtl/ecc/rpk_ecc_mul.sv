@@ -35,6 +35,19 @@ module rpk_ecc_mul
 
   assign ctl.clearing = clearing;
 
+  // JOB CONSTANTS
+  // n0' and s are registered, because the quotient multiplier of rpk_mont
+  // needs nearly half the cycle from its port and s would otherwise reach
+  // ctl.ready through the step acceptance of rpk_mont_gen. Both are fixed
+  // for the whole job, long before its first product is issued.
+  logic [WordW-1:0] n0_q;
+  logic [ LenW-1:0] job_words_q;
+
+  always_ff @(posedge clk) begin
+    n0_q        <= curve_n0(ctl.curve);
+    job_words_q <= ctl.words;
+  end
+
   // INSTANCES
   // Each instance has its own command and slot generator. The rf port
   // signals are gathered into arrays so that one loop body serves both.
@@ -76,7 +89,7 @@ module rpk_ecc_mul
     end
 
     // one B word for a plain product
-    assign len_b = plain ? LenW'(1) : ctl.words;
+    assign len_b = plain ? LenW'(1) : job_words_q;
 
     rpk_mont_gen u_gen (
         .clk        (clk),
@@ -85,7 +98,7 @@ module rpk_ecc_mul
         .start      (accept),
         .plain      (plain),
         .drain      (plain),
-        .len_a      (ctl.words),
+        .len_a      (job_words_q),
         .len_b      (len_b),
         .busy       (unit_busy[u]),
         .ready      (gen_ready),
@@ -117,7 +130,7 @@ module rpk_ecc_mul
     end
 
     assign cmd_plain = cmd_q.op == MUL_PLAIN;
-    assign cmd_len_b = cmd_plain ? LenW'(1) : ctl.words;
+    assign cmd_len_b = cmd_plain ? LenW'(1) : job_words_q;
     assign cfg = '{en: 1'b1, plain: cmd_plain, bsrc: BSRC_Q, dst: 3'd0};
 
     rpk_mont u_mont (
@@ -127,14 +140,14 @@ module rpk_ecc_mul
         .flush       (flush),
         .start       (accept),
         .cfg         (cfg),
-        .len_a       (ctl.words),
+        .len_a       (job_words_q),
         .len_b       (cmd_len_b),
         .words       (words),
         .slot        (slot),
         .p_word      (rd_data_a[u]),
         .q_word      (rd_data_b[u]),
         .n_word      (n_word_q),
-        .n0_prime    (curve_n0(ctl.curve)),
+        .n0_prime    (n0_q),
         .clear_we    (clearing),
         .clear_addr  (clear_count_q[WidxW-1:0]),
         .out_valid   (out_valid),
