@@ -20,6 +20,14 @@ come from the curve table (``curve_p`` and ``curve_n0`` of ``ctl.curve``),
 and the N word is registered at the same stage as the register-file words.
 Every command uses s = ``ctl.words`` words.
 
+n0' and s are registered once in every cycle, so ``ctl.curve`` and
+``ctl.words`` must be stable for one cycle before a command is accepted.
+The sequencer sets both at decode, long before the first product. The
+registers keep two long paths off the unit's input ports: the quotient
+multiplier of ``rpk_mont``, which needs nearly half the cycle from its n0'
+port, and the step acceptance of ``rpk_mont_gen``, which would otherwise
+carry s through to ``ctl.ready``.
+
 Ports
 -----
 

@@ -462,7 +462,8 @@ Known limitations
   A or B source.
 - ``make synth`` checks that every multiply is a registered 16x16 piece
   alone in its stage and times the flat netlist at the slow corner before
-  placement, with an ideal clock and no wire load. ``rpk_mont_mul64``,
-  ``rpk_mont`` with its two multipliers as blocks and ``rpk_mont_pair``
-  with both ``rpk_mont`` as blocks each have a layout that passes every
-  check (Synthesis and timing, section Layout results).
+  placement, with an ideal clock and no wire load. ``rpk_mont_mul64`` and
+  ``rpk_mont`` with its two multipliers as blocks each have a layout that
+  passes every check. The layout of ``rpk_mont_pair``, with both
+  ``rpk_mont`` as blocks, misses hold at BC by 1.7 ps on one block pin
+  (Synthesis and timing, section Layout results).

@@ -212,8 +212,10 @@ boot state, which only ``rst_n`` sets, so it is not timed here.
 
 The register file reads its 16,384 data flops through seven 256-to-1 word
 multiplexers, two for each unit port and one for the DMA. This run has no
-wire load, so these paths will lose slack in layout, and the block has no
-layout yet.
+wire load, and it was made before the words were split into banks and
+before the multiplier unit registered n0' and s. It was not run again. The
+layouts of the block's units are given below (Elliptic-curve engine
+units).
 
 Layout
 ------
@@ -224,8 +226,9 @@ unit by unit with the stock OpenROAD flow. Every unit is built from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/rpk_unit.sdc``, and ``RPK_UNIT`` names
 the module::
 
-   make pnr                  # every laid-out unit in turn
+   make pnr                  # every unit of both blocks in turn
    make pnr UNIT=rpk_dma     # one unit
+   make pnr UNIT=ecc         # the elliptic-curve engine's units
    make pnr UNIT=rpk_top     # hierarchical synthesis only, for the counts
 
 ``syn/pnr/run.sh`` calls the flow's own Makefile with ``DESIGN_CONFIG`` and
@@ -251,9 +254,10 @@ Flow settings
 * ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for the two macros,
   ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``.
 * ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``, aspect ratio 1,
-  except for ``rpk_spad``. The scratchpad is nearly all SRAM, so its die
-  is set to 124 by 204 um around the macro columns of its placement script
-  (Layout results).
+  except for ``rpk_spad`` and the elliptic-curve engine's register file,
+  bank and multiplier unit (Elliptic-curve engine units). The scratchpad
+  is nearly all SRAM, so its die is set to 124 by 204 um around the macro
+  columns of its placement script (Layout results).
 * The power grid is nested over three levels. ``rpk_mont_mul64`` takes the
   platform's block grid (``BLOCK_grid_strategy.tcl``: pins and ring on M4
   and M5) and routes no higher than M5. ``rpk_mont`` takes
@@ -270,10 +274,12 @@ Flow settings
 * ``HOLD_SLACK_MARGIN = 20``. Hold is repaired to 20 ps, so that the small
   changes from detailed routing leave it positive.
 * ``SKIP_INCREMENTAL_REPAIR = 1``, to avoid the DRT-9419 stop of detailed
-  routing that a far-missed clock can cause.
+  routing that a far-missed clock can cause. ``rpk_ecc_mul`` sets it to 0
+  and repairs hold again after global routing (Elliptic-curve engine
+  units).
 * ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/corner_report.tcl`` on the
   extracted layout. The stock final report takes the worst of both
-  corners, so setup at WC, hold at each corner and the unconstrained
+  corners, so setup and hold at each corner and the unconstrained
   endpoints are written to ``6_corners.rpt`` by this hook.
 
 Unit sizes
@@ -449,8 +455,8 @@ Checks
      - the router reports any DRC violation, or no count
    * - ``pnr_<unit>_corner_report``
      - a section of ``6_corners.rpt`` is missing or a line is not parsed
-   * - ``pnr_<unit>_setup_wc``
-     - any setup slack at WC is negative
+   * - ``pnr_<unit>_setup_wc``, ``pnr_<unit>_setup_bc``
+     - any setup slack at WC or at BC is negative
    * - ``pnr_<unit>_hold_bc``, ``pnr_<unit>_hold_wc``
      - any hold slack at BC or at WC is negative
    * - ``pnr_<unit>_unconstrained``
@@ -464,11 +470,10 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each row is one run of ``make pnr UNIT=<unit>`` under the boundary rule
-above, on the RTL of this build or, for the units named below the table, on
-an equivalent RTL of release 1.0. Cells are the standard cells of the final
+above, on the RTL of this build. Cells are the standard cells of the final
 layout (buffers, clock tree and tap cells included, fillers not). Slacks
 are from ``6_corners.rpt``, and run time and peak memory (largest process)
-from ``/usr/bin/time`` around the flow. The flow ran on two to six cores
+from ``/usr/bin/time`` around the flow. The flow ran on two to seven cores
 each, with up to three layouts and other builds beside it, so the run
 times are long.
 
@@ -489,16 +494,16 @@ times are long.
      - Peak memory
    * - ``rpk_mont_pair``
      - operand file and pair control, two ``rpk_mont`` blocks
-     - 22,962
+     - 22,876
      - 7
      - 290,493
      - 40.2 %
-     - +310.4 / 0
-     - +5.7 / +58.9
+     - +401.2 / 0
+     - **-1.7** / +42.5
      - 0
      - 0
-     - 122 min
-     - 9,930 MiB
+     - 116 min from global placement on
+     - 10,867 MiB
    * - ``rpk_mont``
      - two ``rpk_mont_mul64`` blocks, as a block
      - 30,703
@@ -509,8 +514,8 @@ times are long.
      - +2.4 / +55.2
      - 0
      - 0
-     - 57 min
-     - 13,764 MiB
+     - 31 min from routing on
+     - 14,814 MiB
    * - ``rpk_mont_mul64``
      - whole, as a block
      - 27,291
@@ -521,8 +526,8 @@ times are long.
      - +15.6 / +59.3
      - 0
      - 0
-     - 26 min
-     - 8,205 MiB
+     - 47 min
+     - 8,171 MiB
    * - ``rpk_addinv``
      - whole
      - 24,616
@@ -545,8 +550,8 @@ times are long.
      - +15.2 / +39.8
      - 0
      - 0
-     - 37 min
-     - 5,544 MiB
+     - 42 min
+     - 5,944 MiB
    * - ``rpk_host``
      - whole
      - 13,049
@@ -596,29 +601,41 @@ times are long.
      - 3 min
      - 1,189 MiB
 
-Every unit in the table passes every check of ``syn/pnr/report.py``.
-``rpk_mont`` takes the abstract of the ``rpk_mont_mul64`` run in the table,
-and ``rpk_mont_pair`` that of the ``rpk_mont`` run. 17,033 of the pair's
-cells are tap cells on its 543 um die, which is sized by the two blocks.
-Its second run under the earlier rule was stopped in detailed routing and
-has no result. The run in the table took 2 hours, half of it in detailed
-routing, whose violations fell from 3,938 to 0 in seven iterations.
+Every unit in the table passes every check of ``syn/pnr/report.py`` but
+``rpk_mont_pair``, which misses hold at BC by 1.7 ps on one endpoint, the
+``start`` pin of ``mont1``. A block pin's hold time stands for the block's
+clock tree, and detailed routing took the rest of the 20 ps repaired after
+clock tree synthesis. ``rpk_mont`` takes the abstract of the
+``rpk_mont_mul64`` run in the table, and ``rpk_mont_pair`` that of the
+``rpk_mont`` run. 15,833 of the pair's cells are tap and end cap cells on its 543 um
+die, which is sized by the two blocks. Its detailed routing ended with no
+violation after seven iterations.
 
-Five units were changed after their layout runs without a change of
-function. The step and command builders of ``rpk_expseq`` moved into
-``rpk_expseq_build``, the flops of ``rpk_addinv`` were renamed to the ``_q``
-suffix, ``rpk_host`` and its register and scheduler modules take the
-parameter ``Ecc``, which selects the decode, ``rpk_pwr`` takes its gate
-count from ``GateCount``, and the step acceptance and slot generator of
-``rpk_mont_pair`` moved into ``rpk_mont_gen``. ``make equiv`` proves each
-of them equivalent with eqy to its RTL of release 1.0, built for ASAP7 with
-the engine's parameters (``Ecc`` off, ``GateCount`` equal to ``NumGates``).
+``rpk_mont_mul64``, ``rpk_mont``, ``rpk_dma`` and ``rpk_mont_pair`` were
+laid out again on this build's RTL, with setup at BC checked (+925.8,
++947.8, +817.8 and +698.8 ps). The first three came out with the figures
+of their release 1.0 runs. ``rpk_mont`` and ``rpk_mont_pair`` were resumed
+from a stage of an earlier run with the same RTL and settings, so their run
+times are partial. The pair's RTL had changed since release 1.0 (the step
+acceptance and slot generator moved into ``rpk_mont_gen``), and this is its
+first layout since.
+
+Four other units were changed after their release 1.0 layouts without a
+change of function. The step and command builders of ``rpk_expseq`` moved
+into ``rpk_expseq_build``, the flops of ``rpk_addinv`` were renamed to the
+``_q`` suffix, ``rpk_host`` and its register and scheduler modules take the
+parameter ``Ecc``, which selects the decode, and ``rpk_pwr`` takes its gate
+count from ``GateCount``. ``make equiv`` proves each of them and the pair
+equivalent with eqy to its RTL of release 1.0, built for ASAP7 with the
+engine's parameters (``Ecc`` off, ``GateCount`` equal to ``NumGates``).
 ``rpk_host``, ``rpk_expseq``, ``rpk_addinv`` and ``rpk_pwr`` were then laid
-out again on this build's RTL, and their rows are from those runs. The row
-of ``rpk_mont_pair`` is from release 1.0 and stands by the proof. The scratchpad changed in function and was laid out again.
+out again on this build's RTL, before setup at BC was checked, and their
+rows are from those runs. The scratchpad changed in function and was laid
+out again at that time too. These five were not run again since, because
+their RTL and settings are unchanged.
 
 The hold slack at BC ends at +5.8 ps in the scratchpad, +2.4 ps in
-``rpk_mont`` and +5.7 ps in ``rpk_mont_pair``. Hold is repaired to 20 ps after clock tree synthesis, and
+``rpk_mont`` and -1.7 ps in ``rpk_mont_pair``. Hold is repaired to 20 ps after clock tree synthesis, and
 detailed routing took the rest.
 
 The scratchpad took three runs. The first, under the earlier rule, stopped
@@ -661,17 +678,44 @@ Elliptic-curve engine units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The units of ``rpk_ecc_top`` are laid out with the same ``config.mk`` and
-``rpk_unit.sdc``. A unit whose name begins with ``rpk_ecc_`` takes its
-sources from ``rtl/rpk_ecc.f``, and every other unit from ``rtl/rpk.f``::
+``rpk_unit.sdc``, after the engine's units in ``make pnr``. A unit whose
+name begins with ``rpk_ecc_`` takes its sources from ``rtl/rpk_ecc.f``. The
+host and power control are the engine's modules with the parameters of
+``rpk_ecc_top``. They are laid out as the flow variant ``ecc``
+(``FLOW_VARIANT=ecc``), with those parameters given to slang (``-G Ecc=1``
+and ``-G GateCount=6``) and the block's file list, and their work and
+``RESULT`` lines carry the suffix ``_ecc``::
 
-   make pnr UNIT=rpk_ecc_alu   # one unit
-   make pnr UNIT=ecc           # rpk_ecc_alu and rpk_ecc_seq in turn
+   make pnr UNIT=rpk_ecc_alu    # one unit
+   make pnr UNIT=rpk_host:ecc   # a shared unit in the block's parameters
+   make pnr UNIT=ecc            # every unit of the block in turn
 
-``make pnr`` with no unit still lays out only the engine's units. Each row
-below is one run of ``make pnr UNIT=<unit>`` on the RTL of this build, on
-four cores with other builds beside it, with the figures taken as for the
-engine's table. Both units pass every check of ``syn/pnr/report.py`` with
-the flow settings of the engine, and no RTL was changed for them.
+``rpk_dma`` is the same module with the same parameters in both blocks, so
+its one layout serves both. Two units are above the 40,000-cell limit and
+are split at module boundaries, with no parameter reduced:
+
+* ``rpk_ecc_rf`` holds its 256 words in eight ``rpk_ecc_rf_bank``
+  instances of 32 words each (the field register file note). The bank is
+  laid out as a block like ``rpk_mont_mul64`` (the platform's block grid,
+  routing up to M5), and the register file places the eight banks from
+  its abstract in a grid of two rows (``syn/pnr/macros_rpk_ecc_rf.tcl``),
+  with the power grid of ``rpk_mont``. Every word feeds seven read
+  multiplexers, so the bank has about three times the wire of a
+  multiplier block per cell, and it is placed at 30 percent utilization
+  and a placement density of 0.45. The register file's own die is set by
+  70 percent utilization, which counts the banks, at an aspect ratio of
+  0.5, which leaves channels of 15 to 20 um between the banks by our
+  estimate from the bank's cell area. The register file's settings have
+  not been run.
+* ``rpk_ecc_mul`` places the engine's ``rpk_mont`` block twice, as
+  ``rpk_mont_pair`` does, with the pair's macro placement script and power
+  grid, on a 520 by 275 um die that holds the two 239 um blocks side by
+  side. It needs the ``rpk_mont_mul64`` and ``rpk_mont`` layouts of the
+  engine's list in the same work folder first.
+
+Each row below is one run of ``make pnr UNIT=<unit>`` (or the flow's own
+targets with the same settings, where a run was resumed) with the figures
+taken as for the engine's table.
 
 .. list-table::
    :header-rows: 1
@@ -681,18 +725,51 @@ the flow settings of the engine, and no RTL was changed for them.
      - Cells
      - Core area (um^2)
      - Utilization
-     - Setup WNS / TNS at WC (ps)
+     - Setup WNS at WC / BC (ps)
      - Worst hold at BC / WC (ps)
      - DRC
      - Unrouted nets
      - Run time
      - Peak memory
+   * - ``rpk_ecc_mul``
+     - two ``rpk_mont`` blocks
+     - 6,324
+     - 139,715
+     - 82.2 %
+     - +161.0 / +523.9
+     - **-30.8** / +17.7
+     - 0
+     - 0
+     - 29 min from clock tree synthesis on
+     - 6,133 MiB
+   * - ``rpk_host`` (variant ``ecc``)
+     - whole
+     - 11,344
+     - 3,544
+     - 43.3 %
+     - +154.4 / +536.0
+     - +16.1 / +49.7
+     - 0
+     - 0
+     - 86 min on one core
+     - 3,742 MiB
+   * - ``rpk_pwr`` (variant ``ecc``)
+     - whole
+     - 209
+     - 44
+     - 50.1 %
+     - +740.0 / +854.8
+     - +21.0 / +47.2
+     - 0
+     - 0
+     - 6 min
+     - 931 MiB
    * - ``rpk_ecc_seq``
      - whole, routine table in gates
      - 11,475
      - 3,710
      - 40.7 %
-     - +412.9 / 0
+     - +412.9 / not run
      - +17.1 / +52.0
      - 0
      - 0
@@ -703,37 +780,40 @@ the flow settings of the engine, and no RTL was changed for them.
      - 10,786
      - 3,408
      - 40.5 %
-     - +659.5 / 0
+     - +659.5 / not run
      - +13.0 / +41.4
      - 0
      - 0
      - 12 min
      - 4,589 MiB
 
-Setup is reported at WC only, as for the engine's units. Setup at BC is
-not checked by ``report.py``.
+The utilization of ``rpk_ecc_mul`` counts its two blocks. Its layout
+fails hold at BC on 155 endpoints (total -1,179 ps), every one an input pin
+of an ``rpk_mont`` block fed from a unit port or a flop of the unit
+(``rst_n``, ``flush``, ``len_a``, ``words``, ``slot`` and the operand
+words). A block pin's hold time stands for the block's clock tree, so data
+must arrive at these pins 170 to 215 ps after the edge at BC. Hold is repaired to 20 ps after clock tree synthesis and again after
+global routing (``SKIP_INCREMENTAL_REPAIR = 0`` for this unit), and
+detailed routing then took up to 50 ps of it. A margin of 60 ps in clock
+tree synthesis stopped on the resizer's buffer limit (``RSZ-0060``). The
+first run, before n0' and s were registered in the unit, missed setup by
+273 ps after clock tree synthesis on the path from ``ctl.curve`` through
+the curve table to the n0' pin, and by 14 ps on the path from
+``ctl.words`` to ``ctl.ready``.
 
-Two units of the elliptic-curve engine have no layout:
+``rpk_ecc_rf_bank`` and ``rpk_ecc_rf`` have no finished layout. The bank
+maps to 38,760 cells in the flow's synthesis. Its first run, at 40 percent
+utilization and a density of 0.60, left 24,468 router violations after the
+first iteration and 9,038 after the second, and was stopped. The second
+run, at the settings above, reached clock tree synthesis with a worst
+setup slack of +21.3 ps at WC, on the path from a read address input to a
+read data output, which the boundary rule gives 40 percent of the period,
+and was stopped there to free memory for the other layouts. ``rpk_ecc_rf``
+needs the bank's abstract and was not run.
 
-* ``rpk_ecc_rf`` was taken through the synthesis step alone, with the
-  flow's own target
-  (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk RPK_UNIT=rpk_ecc_rf synth``).
-  It maps to 215,199 cells, 16,850 of them flops, with 24,989 um^2 of
-  cell area. That is more than three times the 60,000 cells the build
-  machine can route, so the unit must be split or laid out at a reduced
-  size first. Neither is set up yet, and ``make pnr UNIT=ecc`` leaves it
-  out.
-* ``rpk_ecc_mul`` holds two ``rpk_mont`` instances, which would be placed
-  as blocks from the ``rpk_mont`` layout, as in ``rpk_mont_pair``. That
-  needs the ``rpk_mont_mul64`` and ``rpk_mont`` layouts in the same work
-  folder first, and a block, power grid and macro placement setup of its
-  own in ``config.mk``, which does not exist yet. It was not run, and
-  ``make pnr UNIT=ecc`` leaves it out.
-
-The shared units are laid out only in the engine's configuration.
-``rpk_dma`` is the same module in both blocks. ``rpk_host`` with ``Ecc``
-set and ``rpk_pwr`` with six gates (``EccNumGates``) have no layout of
-their own.
+The rows of ``rpk_ecc_seq`` and ``rpk_ecc_alu`` are from runs before setup
+at BC was checked, and were not run again. Their RTL and settings are
+unchanged since.
 
 Gate-level checks
 -----------------

@@ -82,6 +82,15 @@ ifeq ($(RPK_UNIT),rpk_ecc_mul)
   export CORE_UTILIZATION =
 endif
 
+# Most inputs of the multiplier unit run straight to a block pin, whose hold
+# time stands for the block's own clock tree. Detailed routing takes up to
+# 60 ps of hold slack off these paths at BC, so the unit repairs hold again
+# after global routing, with its parasitics. A 60 ps margin in clock tree
+# synthesis instead runs into the resizer's buffer limit.
+ifeq ($(RPK_UNIT),rpk_ecc_mul)
+  export SKIP_INCREMENTAL_REPAIR = 0
+endif
+
 # Every word of a register-file bank feeds seven read multiplexers, so the
 # bank has about three times the wire of a multiplier block per cell. At 40
 # percent the router was left with 9,000 violations after two iterations,
@@ -150,8 +159,8 @@ export PLACE_DENSITY ?= 0.60
 # keep it positive.
 export HOLD_SLACK_MARGIN = 20
 
-# Setup at WC and hold at each corner, which the stock report merges.
+# Setup and hold at each corner, which the stock report merges.
 export POST_FINAL_REPORT_TCL = $(RPK_ROOT)/syn/pnr/corner_report.tcl
 
 # A far-missed clock can stop detailed routing in the incremental repair.
-export SKIP_INCREMENTAL_REPAIR = 1
+export SKIP_INCREMENTAL_REPAIR ?= 1

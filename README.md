@@ -127,7 +127,7 @@ counts as one failure.
 | `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. `FORMAL_TIMEOUT` (seconds, default 900) bounds each task. |
 | `make mutants` | The drawn RTL mutants (deliberate test bugs) of `dv/mutants/table.tsv` against their tests, each on its own copy of the tree. With ccache installed the copies of one bench share their compiled objects. |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz. `SYNTH_TOP=rpk_ecc_top` takes the elliptic-curve engine. Needs `FLOW_HOME`. |
-| `make pnr`, `make pnr UNIT=<module>` | Layout of every unit, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check. Needs `FLOW_HOME`. Not part of CI. |
+| `make pnr`, `make pnr UNIT=<module>` | Layout of every unit of both blocks in turn, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check, and a failing exit if any check fails. Units above 40,000 cells are laid out unit by unit, with their largest submodules as blocks (synthesis note, Layout). `UNIT=ecc` takes the elliptic-curve engine's units, and `UNIT=rpk_host:ecc` or `UNIT=rpk_pwr:ecc` a shared unit in that block's parameters. Needs `FLOW_HOME`. Not part of CI. |
 | `make equiv` | Proves `rpk_expseq`, `rpk_addinv`, `rpk_host`, `rpk_pwr` and `rpk_mont_pair` equivalent with eqy to their RTL at `EQUIV_REV` (default 7e997f2, release 1.0), in the engine's configuration, one `RESULT` line each. About ten minutes. Not part of CI. |
 | `make gls` | The gate-level reset check in Icarus and the gate-level top-level tests in Verilator, on the netlist of `make synth`. Not part of CI. |
 
@@ -160,14 +160,19 @@ in the scratchpad's scrub and in changes that `make equiv` proves
 equivalent, and `make test` still checks every target on this build.
 
 Verification and layout figures. The coverage, proof and mutant rows and
-the eight-core figure come from a run of `.ci/run` on a clean clone of this
-build with an empty `HOME` and nothing beside it. The two-core figure comes
+the eight-core figure come from a run of `.ci/run` on a clean clone of the
+previous build, whose tests are those of this build, with an empty `HOME`
+and nothing beside it. On this build's RTL, `.ci/run` on a clean clone
+passed with the same counts (550 passed, 0 failed, mutants 57 killed, 2
+equivalent, 3 waived) in 5,727 s on eight cores, with two layouts beside
+it at a higher priority, so that time is not a measure. The two-core figure comes
 from one run of `.ci/run` on a clean clone of the same tests held to two
 cores (`taskset -c 6,7`), with a layout on four other cores for its first
 40 minutes. `make coverage` took 2,429 s with `make lint`, `make elab` and
 `make formal` beside it, `make ecc-test` 2,210 s and `make mutants`
 1,789 s. The layout rows come from `make pnr`, on the RTL named in each
-row:
+row. Those marked BC not run predate the setup check at BC and were not
+run again, because their RTL and settings are unchanged:
 
 | Item | Target | Measured | Measured by |
 |---|---|---|---|
@@ -179,15 +184,15 @@ row:
 | Mutants (deliberate test bugs), engine | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
 | `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 2,123 s (35.4 min) on 8 cores and 7,596 s (127 min) on 2 cores, 550 passed and 0 failed in each (both missed) | `.ci/run` |
-| Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup slack at WC or hold slack at BC and WC, every net routed, no DRC | setup +119.6 ps, hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on commit 7e997f2 (RTL unchanged since) |
-| Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps, hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
-| Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps, hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on commit 7e997f2 (RTL unchanged since) |
-| Layout of `rpk_host` at 400 MHz | the same | setup +188.0 ps, hold +13.7 ps (BC) and +39.5 ps (WC), 0 DRC, 13,049 cells, 4,102 um^2 | `make pnr UNIT=rpk_host` on this build's RTL |
-| Layout of `rpk_spad` at 400 MHz | the same | setup +383.7 ps, hold +5.8 ps (BC) and +57.2 ps (WC), 0 DRC, 11,670 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` on this build's RTL |
-| Layout of `rpk_expseq` at 400 MHz | the same | setup +427.2 ps, hold +12.1 ps (BC) and +39.3 ps (WC), 0 DRC, 10,115 cells, 2,957 um^2 | `make pnr UNIT=rpk_expseq` on this build's RTL |
-| Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps, hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` on this build's RTL |
-| Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) at 400 MHz | the same | setup +116.0 ps, hold +2.4 ps (BC) and +55.2 ps (WC), 0 DRC, 30,703 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` on commit 7e997f2 (RTL unchanged since) |
-| Layout of `rpk_mont_pair` (operand file and pair control, two `rpk_mont` blocks) at 400 MHz | the same | setup +310.4 ps, hold +5.7 ps (BC) and +58.9 ps (WC), 0 DRC, 22,962 cells (17,033 of them tap cells), 290,493 um^2 | `make pnr UNIT=rpk_mont_pair` on commit 7e997f2, whose RTL `make equiv` proves equivalent to this build's |
+| Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup or hold slack at WC and BC, every net routed, no DRC | setup +119.6 ps (WC) and +925.8 ps (BC), hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on this build's RTL |
+| Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps (WC, BC not run), hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
+| Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps (WC) and +817.8 ps (BC), hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on this build's RTL |
+| Layout of `rpk_host` at 400 MHz | the same | setup +188.0 ps (WC, BC not run), hold +13.7 ps (BC) and +39.5 ps (WC), 0 DRC, 13,049 cells, 4,102 um^2 | `make pnr UNIT=rpk_host` on this build's RTL |
+| Layout of `rpk_spad` at 400 MHz | the same | setup +383.7 ps (WC, BC not run), hold +5.8 ps (BC) and +57.2 ps (WC), 0 DRC, 11,670 cells, 23,963 um^2 | `make pnr UNIT=rpk_spad` on this build's RTL |
+| Layout of `rpk_expseq` at 400 MHz | the same | setup +427.2 ps (WC, BC not run), hold +12.1 ps (BC) and +39.3 ps (WC), 0 DRC, 10,115 cells, 2,957 um^2 | `make pnr UNIT=rpk_expseq` on this build's RTL |
+| Layout of `rpk_pwr` at 400 MHz | the same | setup +734.4 ps (WC, BC not run), hold +21.5 ps (BC) and +41.3 ps (WC), 0 DRC, 233 cells, 51 um^2 | `make pnr UNIT=rpk_pwr` on this build's RTL |
+| Layout of `rpk_mont` (two `rpk_mont_mul64` blocks) at 400 MHz | the same | setup +116.0 ps (WC) and +947.8 ps (BC), hold +2.4 ps (BC) and +55.2 ps (WC), 0 DRC, 30,703 cells, 55,229 um^2 | `make pnr UNIT=rpk_mont` on this build's RTL |
+| Layout of `rpk_mont_pair` (operand file and pair control, two `rpk_mont` blocks) at 400 MHz | the same | setup +401.2 ps (WC) and +698.8 ps (BC), hold **-1.7 ps** (BC, one endpoint) and +42.5 ps (WC), 0 DRC, 22,876 cells (15,833 of them tap and end cap cells), 290,493 um^2 | `make pnr UNIT=rpk_mont_pair` on this build's RTL |
 | Gate-level reset from X in Icarus | every control output known and at its reset value | passed | `make gls` (`gls_reset`) on commit 7e997f2 |
 | Gate-level top-level tests on the `make synth` netlist | `doc_example` and one `rsa_crt_priv` job pass | both passed | `make gls` (`gls_doc_example`, `gls_rsa_crt_priv`) on commit 7e997f2 |
 
@@ -243,8 +248,18 @@ weakness. A failing test that is listed as a known issue carries
 
 ### Implementation
 
-- The scratchpad, `rpk_mont` and `rpk_mont_pair` layouts meet hold at BC
-  by 5.8 ps, 2.4 ps and 5.7 ps only.
+- The layout of `rpk_mont_pair` misses hold at BC by 1.7 ps on one
+  endpoint, the `start` pin of the `mont1` block, so `make pnr` fails on
+  it. Setup passes at both corners. Hold is repaired to 20 ps after clock
+  tree synthesis and detailed routing takes the rest. A repair after
+  global routing, as `rpk_ecc_mul` has, was not run on the pair.
+- The scratchpad and `rpk_mont` layouts meet hold at BC by 5.8 ps and
+  2.4 ps only.
+- `make pnr` now also checks setup at BC. The layouts of `rpk_addinv`,
+  `rpk_host`, `rpk_expseq`, `rpk_spad` and `rpk_pwr` were not run again
+  since, because their RTL and settings are unchanged, so their setup at
+  BC has not been checked. Every unit that was run with the check
+  passes setup at BC by at least 523 ps.
 - `rpk_mont.sv` and `rpk_mont_pair.sv` declare several signals on one line.
 - The figures of `make synth` above are from synthesis only, before
   placement, at the slow corner, setup only, with ideal clocks. Some
@@ -438,20 +453,35 @@ proved equivalent to release 1.0 in the engine's configuration by
 | Modular product, s = 4 and s = 6, back to back | 12s + 11 (59, 83) | 59 and 83 | `make test` (`dv/unit/ecc_mul`) |
 | Constant time, each curve with and without BLIND (VERIFY on), 200 random scalars and points each, fixed memory latency | one cycle count | P-256 293,286 and 237,322 cycles, P-384 576,223 and 497,735, Ed25519 191,347 and 155,971 (with and without BLIND), each in every job, with one product-count pair per group | `make test` (`ecc_constant_time*`, compared across shards) |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`ecc_idle` and the idle counter in every test) |
-| Synthesis, ASAP7 slow corner, 400 MHz, before placement | no negative setup slack | worst +318.2 ps (in2out), +791.7 ps flop to flop; 388,736 cells, 32,895 flops | `make synth SYNTH_TOP=rpk_ecc_top` |
+| Synthesis, ASAP7 slow corner, 400 MHz, before placement | no negative setup slack | worst +318.2 ps (in2out), +791.7 ps flop to flop; 388,736 cells, 32,895 flops | `make synth SYNTH_TOP=rpk_ecc_top`, on the RTL before the register-file banks and the two job registers of `rpk_ecc_mul` (not run again) |
+| Layout of `rpk_ecc_mul` (two `rpk_mont` blocks) at 400 MHz | no negative setup or hold slack at WC and BC, every net routed, no DRC | setup +161.0 ps (WC) and +523.9 ps (BC), hold **-30.8 ps** (BC, 155 endpoints) and +17.7 ps (WC), 0 DRC, 6,324 cells | `make pnr UNIT=rpk_ecc_mul` on this build's RTL |
+| Layout of `rpk_host` in this block's parameters at 400 MHz | the same | setup +154.4 ps (WC) and +536.0 ps (BC), hold +16.1 ps (BC) and +49.7 ps (WC), 0 DRC, 11,344 cells | `make pnr UNIT=rpk_host:ecc` on this build's RTL |
+| Layout of `rpk_pwr` with six gates at 400 MHz | the same | setup +740.0 ps (WC) and +854.8 ps (BC), hold +21.0 ps (BC) and +47.2 ps (WC), 0 DRC, 209 cells | `make pnr UNIT=rpk_pwr:ecc` on this build's RTL |
+| Layouts of `rpk_ecc_seq` and `rpk_ecc_alu` at 400 MHz | the same | both met, setup at BC not run (synthesis note) | `make pnr UNIT=rpk_ecc_seq`, `make pnr UNIT=rpk_ecc_alu`, before setup at BC was checked (RTL unchanged since) |
+| Layouts of `rpk_ecc_rf_bank` and `rpk_ecc_rf` at 400 MHz | the same | not finished (known issues) | `make pnr UNIT=rpk_ecc_rf_bank` |
 
 ### Known issues
 
-- Only `rpk_ecc_alu` and `rpk_ecc_seq` are laid out (`make pnr UNIT=ecc`,
-  figures in the synthesis note). `rpk_ecc_rf` (215,199 cells after
-  synthesis) and `rpk_ecc_mul` have no layout. The block has no coverage
-  or gate-level figure, and its one proof in `make formal` is
-  `formal_ecc_alu_timing` (the ALU's handshakes and register-file requests
-  do not depend on operand data or the swap condition). `make coverage`
+- The block has no coverage or gate-level figure, and its one proof in
+  `make formal` is `formal_ecc_alu_timing` (the ALU's handshakes and
+  register-file requests do not depend on operand data or the swap
+  condition). `make coverage`
   counts the engine's file list only.
-- The register file is 16,384 flops read through seven 256-to-1 word
-  multiplexers. Synthesis meets 400 MHz before placement, but these paths
-  have not been timed after placement.
+- The layout of `rpk_ecc_mul` misses hold at BC by 30.8 ps on 155 input
+  pins of its `rpk_mont` blocks (total -1,179 ps), so `make pnr` fails on
+  it. Setup passes at both corners. Hold is repaired after clock tree
+  synthesis and again after global routing, and detailed routing takes up
+  to 50 ps back. A larger repair margin stopped on the resizer's buffer
+  limit.
+- `rpk_ecc_rf_bank` and `rpk_ecc_rf` have no finished layout, so
+  `make pnr` fails on them. The bank's first run, at 40 percent
+  utilization, still had 9,038 router violations after two iterations and
+  was stopped. A second run, placed sparser, reached clock tree synthesis
+  with a worst setup slack of +21.3 ps at WC, on the bank's read path from
+  address input to data output, which the unit boundary rule gives 40
+  percent of the period. It was stopped there to free memory for the
+  multiplier unit's layout. `rpk_ecc_rf` places the bank's abstract and
+  was not run.
 - `rpk_host_checker` is not bound in the block's testbench, because it reads
   the engine decode's slot table. The ring-order checker and the power
   checker are bound.
