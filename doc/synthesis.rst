@@ -795,11 +795,11 @@ words). A block pin's hold time stands for the block's clock tree, so data
 must arrive at these pins 170 to 215 ps after the edge at BC. Hold is repaired to 20 ps after clock tree synthesis and again after
 global routing (``SKIP_INCREMENTAL_REPAIR = 0`` for this unit), and
 detailed routing then took up to 50 ps of it. A margin of 60 ps in clock
-tree synthesis stopped on the resizer's buffer limit (``RSZ-0060``). The
-first run, before n0' and s were registered in the unit, missed setup by
-273 ps after clock tree synthesis on the path from ``ctl.curve`` through
-the curve table to the n0' pin, and by 14 ps on the path from
-``ctl.words`` to ``ctl.ready``.
+tree synthesis stopped on the resizer's buffer limit (``RSZ-0060``). Before
+n0' and s were registered in the unit, its layout missed setup after clock
+tree synthesis by 273 ps on the path from ``ctl.curve`` through the curve
+table to the n0' pin, and with n0' registered alone by 14 ps on the path
+from ``ctl.words`` to ``ctl.ready``.
 
 ``rpk_ecc_rf_bank`` and ``rpk_ecc_rf`` have no finished layout. The bank
 maps to 38,760 cells in the flow's synthesis. Its first run, at 40 percent
