@@ -162,10 +162,11 @@ equivalent, and `make test` still checks every target on this build.
 Verification and layout figures. The coverage, proof and mutant rows and
 the eight-core figure come from a run of `.ci/run` on a clean clone of the
 previous build, whose tests are those of this build, with an empty `HOME`
-and nothing beside it. On this build's RTL, `.ci/run` on a clean clone
-passed with the same counts (550 passed, 0 failed, mutants 57 killed, 2
-equivalent, 3 waived) in 5,727 s on eight cores, with two layouts beside
-it at a higher priority, so that time is not a measure. The two-core figure comes
+and nothing beside it. On this build, `.ci/run` on a clean clone with an
+empty `HOME` passed with the same counts (550 passed, 0 failed, mutants 57
+killed, 2 equivalent, 3 waived) in 3,036 s (50.6 min) on eight cores with
+nothing beside it: coverage 971 s, ecc-test 1,107 s, formal 460 s and
+mutants 957 s. The two-core figure was not measured again. The two-core figure comes
 from one run of `.ci/run` on a clean clone of the same tests held to two
 cores (`taskset -c 6,7`), with a layout on four other cores for its first
 40 minutes. `make coverage` took 2,429 s with `make lint`, `make elab` and
@@ -307,8 +308,9 @@ weakness. A failing test that is listed as a known issue carries
   `KEY_LOAD` and of a secret job. No top-level test runs on the ASAP7
   macro models, because the top-level testbench reads the behavioural
   arrays by name.
-- `.ci/run` takes 2,123 s (35.4 min) on eight cores and 7,596 s (127 min)
-  held to two cores, above the aims of 30 and 90 minutes, and on two cores
+- `.ci/run` took 2,123 s (35.4 min) on eight cores on the previous build
+  and 3,036 s (50.6 min) on this one, and 7,596 s (127 min) held to two
+  cores on the previous build, above the aims of 30 and 90 minutes, and on two cores
   also above the 120-minute limit of a CI run. Nearly all of it is
   simulation (the engine's list on the coverage build, the elliptic-curve
   engine's constant-time groups of 1,200 `EC_MUL` jobs) and the mutant
