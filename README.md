@@ -184,7 +184,7 @@ run again, because their RTL and settings are unchanged:
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs), engine | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
-| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 2,123 s (35.4 min) on 8 cores and 7,596 s (127 min) on 2 cores, 550 passed and 0 failed in each (both missed) | `.ci/run` |
+| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 3,036 s (50.6 min) on 8 cores on this build; 2,123 s on 8 cores and 7,596 s (127 min) on 2 cores on the previous build; 550 passed and 0 failed in each (all missed) | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup or hold slack at WC and BC, every net routed, no DRC | setup +119.6 ps (WC) and +925.8 ps (BC), hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on this build's RTL |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps (WC, BC not run), hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps (WC) and +817.8 ps (BC), hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on this build's RTL |
