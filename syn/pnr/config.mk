@@ -101,8 +101,9 @@ ifeq ($(RPK_UNIT),rpk_ecc_rf_bank)
 endif
 
 # The register file's eight banks are placed by a script in a grid of two
-# rows. The utilization counts the banks, so 70 percent leaves channels of
-# about 15 um around them for the bank select and bypass logic.
+# rows. The utilization counts the banks, so 70 percent should leave
+# channels of 15 to 20 um around them for the bank select and bypass logic,
+# by an estimate from the bank's cell area.
 ifeq ($(RPK_UNIT),rpk_ecc_rf)
   export MACRO_PLACEMENT_TCL = $(RPK_ROOT)/syn/pnr/macros_rpk_ecc_rf.tcl
   export CORE_UTILIZATION = 70

@@ -131,8 +131,9 @@ print(f"pnr {label}: cells {metric('finish__design__instance__count__stdcell')},
       f"macros {metric('finish__design__instance__count__macros')}, "
       f"core {metric('finish__design__core__area')} um^2, "
       f"utilization {metric('finish__design__instance__utilization')}, "
-      f"setup WC {figures.get('setup_wc')}, setup BC {figures.get('setup_bc')}, hold BC {figures.get('hold_bc')}, "
-      f"hold WC {figures.get('hold_wc')}, DRC {drc}, all routed {routed}, "
+      f"setup WC {figures.get('setup_wc')}, setup BC {figures.get('setup_bc')}, "
+      f"hold BC {figures.get('hold_bc')}, hold WC {figures.get('hold_wc')}, "
+      f"DRC {drc}, all routed {routed}, "
       f"wall {wall.group(1) if wall else None}, "
       f"peak {int(rss.group(1)) // 1024 if rss else None} MB")
 sys.exit(1 if failed else 0)
