@@ -91,16 +91,22 @@ elab:
 	@TMPDIR=/tmp bash syn/elab.sh $(BUILD)/elab $(DESIGNS)
 
 # SYNTHESIS AND TIMING
-# SYNTH_TOP=rpk_ecc_top takes the elliptic-curve engine's file list from
-# DESIGNS and writes to its own folder, so the netlist of make gls stays.
-SYNTH_TOP ?= rpk_top
-SYNTH_F := $(patsubst %:$(SYNTH_TOP),%,$(filter %:$(SYNTH_TOP),$(DESIGNS)))
-SYNTH_OUT := $(BUILD)/synth$(if $(filter-out rpk_top,$(SYNTH_TOP)),_$(SYNTH_TOP))
+# Both blocks in turn, each into its own folder (build/synth for the engine,
+# whose netlist make gls reads, build/synth_rpk_ecc_top for the other), or
+# SYNTH_TOP=<top> alone. A failing check of either block fails the target.
+SYNTH_TOP ?=
+SYNTH_TOPS := $(or $(SYNTH_TOP),$(foreach design,$(DESIGNS),$(lastword $(subst :, ,$(design)))))
+synth_f = $(patsubst %:$(1),%,$(filter %:$(1),$(DESIGNS)))
+synth_out = $(BUILD)/synth$(if $(filter-out rpk_top,$(1)),_$(1))
 
 synth:
-	@test -n "$(SYNTH_F)" || { echo "synth: no file list for $(SYNTH_TOP)"; exit 1; }
-	@mkdir -p $(SYNTH_OUT)
-	@TMPDIR=/tmp bash syn/synth.sh $(SYNTH_F) $(SYNTH_OUT) $(SYNTH_TOP)
+	@status=0; $(foreach top,$(SYNTH_TOPS), \
+	if [ -z "$(call synth_f,$(top))" ]; then \
+	  echo "synth: no file list for $(top)"; echo "RESULT FAIL synth_filelist ($(top))"; status=1; \
+	else \
+	  echo "synth: $(top)"; mkdir -p $(call synth_out,$(top)); \
+	  TMPDIR=/tmp bash syn/synth.sh $(call synth_f,$(top)) $(call synth_out,$(top)) $(top) || status=1; \
+	fi;) exit $$status
 
 # COVERAGE
 # Line, branch and cover-point coverage over the test list and the unit benches.

@@ -80,6 +80,7 @@ def main():
         print("usage: report.py <synthesis output folder>")
         return 2
     out = Path(sys.argv[1])
+    top = os.environ.get("RPK_TOP", "rpk_top")
     try:
         cells, area, counts, flops = parse_stat(read(out / "stat.txt"))
         groups = parse_groups(read(out / "sta_groups.rpt"))
@@ -96,13 +97,13 @@ def main():
         memories = (out / "memories.txt").read_text().split()
         mont = []
         # Both engines carry rpk_mont, so both must report its paths.
-        if os.environ.get("RPK_TOP", "rpk_top") in ("rpk_top", "rpk_ecc_top"):
+        if top in ("rpk_top", "rpk_ecc_top"):
             for title, name in (("rpk_mont, any path", "sta_mont.rpt"),
                                 ("carry recurrence", "sta_mont_carry.rpt")):
                 mont.append((title, parse_mont(read(out / name), name)))
     except ReportError as error:
         print(f"report: {error}")
-        print("RESULT FAIL synth_report")
+        print(f"RESULT FAIL synth_report ({top})")
         return 1
 
     print(f"{'cells':<20}{cells}")
@@ -137,9 +138,9 @@ def main():
     fail = worst < 0
     if mont:
         carry = mont[1][1][0]
-        print(f"RESULT {'PASS' if carry >= 0 else 'FAIL'} mont_carry_one_cycle")
+        print(f"RESULT {'PASS' if carry >= 0 else 'FAIL'} mont_carry_one_cycle ({top})")
         fail = fail or carry < 0
-    print(f"RESULT {'PASS' if worst >= 0 else 'FAIL'} synth_setup_slack")
+    print(f"RESULT {'PASS' if worst >= 0 else 'FAIL'} synth_setup_slack ({top})")
     return 1 if fail else 0
 
 

@@ -131,14 +131,14 @@ def main():
 
     def result(name, ok):
         nonlocal fail
-        print(f"RESULT {'PASS' if ok else 'FAIL'} {name}")
+        print(f"RESULT {'PASS' if ok else 'FAIL'} {name} ({sys.argv[2]})")
         fail = fail or not ok
 
     try:
         module = load(sys.argv[1], sys.argv[2])
     except (OSError, ValueError, StageError) as error:
         print(f"stages: {error}")
-        print("RESULT FAIL stage_read")
+        print(f"RESULT FAIL stage_read ({sys.argv[2]})")
         return 1
 
     cells = module["cells"]

@@ -11,7 +11,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
 
 for tool in yosys sta python3; do
-  command -v "$tool" > /dev/null || { echo "synth: $tool not found"; echo "RESULT FAIL synth_tools"; exit 1; }
+  command -v "$tool" > /dev/null || { echo "synth: $tool not found"; echo "RESULT FAIL synth_tools ($RPK_TOP)"; exit 1; }
 done
 
 mkdir -p "$out/lib"
@@ -49,21 +49,21 @@ if yosys -q -l "$out/stages.log" -p "read_slang -f $filelist --top $RPK_TOP;
   python3 "$syn_dir/stages.py" "$out/stages.json" "$RPK_TOP" | tee "$out/stages.txt" || stages=1
 else
   grep -i "error" "$out/stages.log" | head -20
-  echo "RESULT FAIL stage_read"
+  echo "RESULT FAIL stage_read ($RPK_TOP)"
   stages=1
 fi
 
 # SYNTHESIS
 if ! yosys -q -l "$out/synth.log" -c "$syn_dir/synth.tcl" > "$out/yosys.out" 2>&1; then
   grep -i "error" "$out/synth.log" | head -20
-  echo "RESULT FAIL synth_yosys"
+  echo "RESULT FAIL synth_yosys ($RPK_TOP)"
   exit 1
 fi
 
 # TIMING
 if ! sta -no_splash -exit "$syn_dir/sta.tcl" > "$out/sta.log" 2>&1; then
   tail -30 "$out/sta.log"
-  echo "RESULT FAIL synth_sta"
+  echo "RESULT FAIL synth_sta ($RPK_TOP)"
   exit 1
 fi
 
