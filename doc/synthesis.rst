@@ -1,19 +1,23 @@
 Synthesis and timing
 ====================
 
-We synthesize the full engine to ASAP7 standard cells with Yosys and time
-the netlist with OpenSTA at the slow corner before placement. The flow is a
-few short files in ``syn/`` and runs with::
+We synthesize both blocks, the full engine and the elliptic-curve engine,
+to ASAP7 standard cells with Yosys and time each netlist with OpenSTA at the
+slow corner before placement. The flow is a few short files in ``syn/`` and
+runs with::
 
    make synth
 
 ``FLOW_HOME`` must point to the OpenROAD flow folder, whose
-``platforms/asap7`` holds the cell libraries and the memory macros. Results
-go to ``build/synth``. The target runs ``syn/synth.sh`` with the file list,
-the output folder and the top module. ``SYNTH_TOP=rpk_ecc_top`` selects the
-elliptic-curve engine instead (Elliptic-curve engine, below). Another top
-module with flat ports must come with its own SDC in ``RPK_SDC`` unless its
-ports are among the engine's.
+``platforms/asap7`` holds the cell libraries and the memory macros. The
+target runs ``syn/synth.sh`` once per block with its file list, output
+folder and top module: ``rtl/rpk.f`` into ``build/synth`` for ``rpk_top``,
+then ``rtl/rpk_ecc.f`` into ``build/synth_rpk_ecc_top`` for
+``rpk_ecc_top`` (Elliptic-curve engine, below). Each ``RESULT`` line names
+its block's top in brackets, and the target fails if any check of either
+block fails. ``SYNTH_TOP=rpk_top`` or ``SYNTH_TOP=rpk_ecc_top`` runs one
+block. Another top module with flat ports must come with its own SDC in
+``RPK_SDC`` unless its ports are among the engine's.
 
 Flow
 ----
@@ -154,68 +158,42 @@ reach the DMA in its own access phase.
 Elliptic-curve engine
 ~~~~~~~~~~~~~~~~~~~~~
 
-``rpk_ecc_top`` goes through the same scripts and constraints::
-
-   make synth SYNTH_TOP=rpk_ecc_top
-
-The target takes the file list ``rtl/rpk_ecc.f`` and writes to
-``build/synth_rpk_ecc_top``, so the engine's netlist for ``make gls`` stays
-in place. Every port that ``syn/rpk.sdc`` names is also a port of
+``rpk_ecc_top`` goes through the same scripts and constraints, second in
+``make synth`` or alone with ``make synth SYNTH_TOP=rpk_ecc_top``. Its
+netlist goes to its own folder, so the engine's netlist for ``make gls``
+stays in place. Every port that ``syn/rpk.sdc`` names is also a port of
 ``rpk_ecc_top``, so the SDC serves unchanged. The block carries two
 ``rpk_mont`` instances in ``rpk_ecc_mul``, and ``report.py`` reports and
 checks their two Montgomery paths as it does for the engine. The stage
 check finds 84 multiply cells (64 in ``rpk_mont_mul64``, 20 in
 ``rpk_mont_mul_lo``) and passes all five checks.
 
-One run on the RTL of this build gave these figures:
+The figures of the latest run are in the README, beside the engine's. The
+worst path of each group runs as follows:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Cells
-     - 388,736
-   * - Area
-     - 48,074 um^2, macros included
-   * - Flops
-     - 32,895
-   * - Macros and clock gates
-     - 4 ``fakeregfile_64x64``, 6 ``ICGx1_ASAP7_75t_R``
-   * - Worst setup slack, ``in2out``
-     - +318.2 ps, ``paddr[7]`` to ``prdata[6]``
-   * - Worst setup slack, ``in2reg``
-     - +477.3 ps, ``paddr[7]`` to ``index_q`` of ``rpk_host_sched``
-   * - Worst setup slack, ``clk``
-     - +724.6 ps, ``paddr[7]`` to the enable of the register file's clock
-       gate
-   * - Worst setup slack, flop to flop
-     - +791.7 ps, into the quotient multiplier ``u_mul_qn`` of ``mont0``
-   * - Worst setup slack, ``reg2out``
-     - +910.5 ps, ``size_q`` of ``rpk_host_regs`` to ``pslverr``
-   * - Worst path from the carry register ``k_q``
-     - +1,165.7 ps
-   * - Total negative slack
-     - 0
+* ``in2out``: ``paddr`` to ``prdata``, through the register decode.
+* ``in2reg``: ``paddr`` to the DMA command register of ``rpk_host_sched``
+  (``dma_ctl.cmd`` in the netlist).
+* ``clk``: from ``q_in_q`` into the quotient multiplier ``u_mul_qn`` of
+  ``mont0``. The worst path from an input to a clock gate's enable, also in
+  this group, ends at a gate of ``rpk_pwr``.
+* ``reg2out``: ``size_q`` of ``rpk_host_regs`` to ``pslverr``.
 
 The enable pin of a clock gate is not a register data pin, so paths from
 the inputs to the gates fall into the ``clk`` group. No group has negative
-slack, so no RTL was changed for timing. Every path among the ten worst of
-each group ends at an output or in a unit taken from the engine
-(``rpk_host``, ``rpk_pwr``, ``rpk_mont``), and none in the field register
-file, the ALU or the sequencer.
+slack. Every path among the ten worst of each group ends at an output, at
+a clock gate or in a unit taken from the engine (``rpk_host``, ``rpk_mont``),
+and none in the field register file, the ALU or the sequencer.
 
 ``check_setup`` reports three unconstrained endpoints: ``m_axi_bready`` and
 the ``qreqn`` synchronizer, as in the engine, and bit 0 of the sequencer's
 ``state_q``. Yosys recodes that state register one-hot, and bit 0 is the
 boot state, which only ``rst_n`` sets, so it is not timed here.
 
-The register file reads its 16,384 data flops through seven 256-to-1 word
-multiplexers, two for each unit port and one for the DMA. This run has no
-wire load, and it was made before the words were split into banks and
-before the multiplier unit registered n0' and s. It was not run again. The
-layouts of the block's units are given below (Elliptic-curve engine
-units).
+The register file's 16,384 data flops are read through the multiplexers of
+its eight banks and an 8-to-1 select per read (Field register file). This
+synthesis has no wire load. The layouts of the block's units are given
+below (Elliptic-curve engine units).
 
 Layout
 ------
@@ -295,7 +273,7 @@ the power row is the unit's own synthesis in the layout flow. The two
 ``rpk_mont`` instances differ by their tied A-operand port. The flow's
 total is 231,223 cells, against 209,320 from ``make synth``, which
 flattens the design and maps it with its own ``abc`` script. Both runs
-are on the RTL of this build.
+are on the release 1.0 RTL (commit 7e997f2).
 
 .. list-table::
    :header-rows: 1

@@ -126,7 +126,7 @@ counts as one failure.
 | `make elab` | Yosys elaboration of both file lists, looking for latches, loops, undriven and multiply driven nets. |
 | `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. `FORMAL_TIMEOUT` (seconds, default 900) bounds each task. |
 | `make mutants` | The drawn RTL mutants (deliberate test bugs) of `dv/mutants/table.tsv` against their tests, each on its own copy of the tree. With ccache installed the copies of one bench share their compiled objects. |
-| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz. `SYNTH_TOP=rpk_ecc_top` takes the elliptic-curve engine. Needs `FLOW_HOME`. |
+| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz, for both blocks in turn, each into its own folder (`build/synth`, `build/synth_rpk_ecc_top`), one `RESULT` line per check with the block's top in brackets, and a failing exit if any check of either block fails. `SYNTH_TOP=rpk_top` or `SYNTH_TOP=rpk_ecc_top` takes one block. Needs `FLOW_HOME`. |
 | `make pnr`, `make pnr UNIT=<module>` | Layout of every unit of both blocks in turn, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check, and a failing exit if any check fails. Units above 40,000 cells are laid out unit by unit, with their largest submodules as blocks (synthesis note, Layout). `UNIT=ecc` takes the elliptic-curve engine's units, and `UNIT=rpk_host:ecc` or `UNIT=rpk_pwr:ecc` a shared unit in that block's parameters. Needs `FLOW_HOME`. Not part of CI. |
 | `make equiv` | Proves `rpk_expseq`, `rpk_addinv`, `rpk_host`, `rpk_pwr` and `rpk_mont_pair` equivalent with eqy to their RTL at `EQUIV_REV` (default 7e997f2, release 1.0), in the engine's configuration, one `RESULT` line each. About ten minutes. Not part of CI. |
 | `make gls` | The gate-level reset check in Icarus and the gate-level top-level tests in Verilator, on the netlist of `make synth`. Not part of CI. |
@@ -220,26 +220,31 @@ release 1.0 RTL (commit 7e997f2):
 The `MODEXP_PUB` jobs of the test have exponents of random length, so
 their counts vary with the exponent as well as the size.
 
-Synthesis and timing from `make synth` (Yosys and OpenSTA, ASAP7 slow
-corner, 400 MHz, before placement, setup only, ideal clock), run on the
-release 1.0 RTL (commit 7e997f2):
+Synthesis and timing of both blocks from one run of plain `make synth`
+(Yosys and OpenSTA, ASAP7 slow corner, 400 MHz, before placement, setup
+only, ideal clock) on a clean clone of commit c9b8761, which has the RTL of
+this build. Every `RESULT` line of both blocks passed, and the run took
+1,800 s on eight cores:
 
-| Item | Value |
-|---|---|
-| Cells | 209,320 |
-| Area | 42,064 um^2, macros included |
-| Flops | 18,356 |
-| Macros | 16 `fakeram_256x64`, 15 `fakeregfile_64x64` |
-| Worst setup slack, flop to flop | +693.9 ps |
-| Worst setup slack, input to flop | +302.1 ps |
-| Worst setup slack, input to output | +276.9 ps |
-| Worst setup slack, flop to output | +898.7 ps |
-| FIOS carry recurrence (`k_q` to `k_q`) | +775.5 ps |
-| Stages with more than one 16x16 multiply | none (`syn/stages.py`) |
+| Item | `rpk_top` | `rpk_ecc_top` |
+|---|---|---|
+| Cells | 209,194 | 381,279 |
+| Area, macros included | 42,058 um^2 | 47,667 um^2 |
+| Flops | 18,355 | 32,898 |
+| Macros and clock gates | 16 `fakeram_256x64`, 15 `fakeregfile_64x64`, 7 `ICGx1_ASAP7_75t_R` | 4 `fakeregfile_64x64`, 6 `ICGx1_ASAP7_75t_R` |
+| Worst setup slack, flop to flop | +716.8 ps | +704.4 ps |
+| Worst setup slack, input to a clock gate's enable | +666.4 ps | +744.0 ps |
+| Worst setup slack, input to flop | +365.8 ps | +470.1 ps |
+| Worst setup slack, input to output | +350.9 ps | +329.1 ps |
+| Worst setup slack, flop to output | +972.5 ps | +988.7 ps |
+| FIOS carry recurrence (from `k_q`) | +736.3 ps | +831.0 ps |
+| Total negative slack | 0 | 0 |
+| Stages with more than one 16x16 multiply | none (`syn/stages.py`) | none |
 
-OpenSTA reports two unconstrained endpoints: the first flop of the `qreqn`
-synchronizer, which is false-pathed, and `m_axi_bready`, which depends only
-on `rst_n`.
+OpenSTA reports two unconstrained endpoints in the engine: the first flop of
+the `qreqn` synchronizer, which is false-pathed, and `m_axi_bready`, which
+depends only on `rst_n`. The elliptic-curve engine has the same two and bit
+0 of its sequencer's state register (synthesis note, Elliptic-curve engine).
 
 ## Known issues
 
@@ -455,7 +460,7 @@ proved equivalent to release 1.0 in the engine's configuration by
 | Modular product, s = 4 and s = 6, back to back | 12s + 11 (59, 83) | 59 and 83 | `make test` (`dv/unit/ecc_mul`) |
 | Constant time, each curve with and without BLIND (VERIFY on), 200 random scalars and points each, fixed memory latency | one cycle count | P-256 293,286 and 237,322 cycles, P-384 576,223 and 497,735, Ed25519 191,347 and 155,971 (with and without BLIND), each in every job, with one product-count pair per group | `make test` (`ecc_constant_time*`, compared across shards) |
 | Gated-clock edges from 32 cycles after the last record, after every job type | none | none | `make test` (`ecc_idle` and the idle counter in every test) |
-| Synthesis, ASAP7 slow corner, 400 MHz, before placement | no negative setup slack | worst +318.2 ps (in2out), +791.7 ps flop to flop; 388,736 cells, 32,895 flops | `make synth SYNTH_TOP=rpk_ecc_top`, on the RTL before the register-file banks and the two job registers of `rpk_ecc_mul` (not run again) |
+| Synthesis, ASAP7 slow corner, 400 MHz, before placement | no negative setup slack | worst +329.1 ps (input to output), +704.4 ps flop to flop; 381,279 cells, 32,898 flops (table of both blocks above) | `make synth` on commit c9b8761 |
 | Layout of `rpk_ecc_mul` (two `rpk_mont` blocks) at 400 MHz | no negative setup or hold slack at WC and BC, every net routed, no DRC | setup +161.0 ps (WC) and +523.9 ps (BC), hold **-30.8 ps** (BC, 155 endpoints) and +17.7 ps (WC), 0 DRC, 6,324 cells | `make pnr UNIT=rpk_ecc_mul` on this build's RTL |
 | Layout of `rpk_host` in this block's parameters at 400 MHz | the same | setup +154.4 ps (WC) and +536.0 ps (BC), hold +16.1 ps (BC) and +49.7 ps (WC), 0 DRC, 11,344 cells | `make pnr UNIT=rpk_host:ecc` on this build's RTL |
 | Layout of `rpk_pwr` with six gates at 400 MHz | the same | setup +740.0 ps (WC) and +854.8 ps (BC), hold +21.0 ps (BC) and +47.2 ps (WC), 0 DRC, 209 cells | `make pnr UNIT=rpk_pwr:ecc` on this build's RTL |
