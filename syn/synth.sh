@@ -5,7 +5,11 @@ filelist=$1
 out=$2
 export RPK_TOP=${3:-rpk_top}
 syn_dir=$(cd "$(dirname "$0")" && pwd)
-: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow folder}"
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "synth: FLOW_HOME must point to the OpenROAD flow folder"
+  echo "RESULT FAIL synth_tools ($RPK_TOP)"
+  exit 1
+fi
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
