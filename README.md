@@ -162,15 +162,15 @@ equivalent, and `make test` still checks every target on this build.
 Verification and layout figures. The coverage, proof and mutant rows and
 the eight-core figure come from a run of `.ci/run` on a clean clone of the
 previous build, whose tests are those of this build, with an empty `HOME`
-and nothing beside it. On this build, `.ci/run` on a clean clone with an
-empty `HOME` passed with the same counts (550 passed, 0 failed, mutants 57
-killed, 2 equivalent, 3 waived) in 3,036 s (50.6 min) on eight cores with
-nothing beside it: coverage 971 s, ecc-test 1,107 s, formal 460 s and
-mutants 957 s. The two-core figure was not measured again. The two-core figure comes
-from one run of `.ci/run` on a clean clone of the same tests held to two
-cores (`taskset -c 6,7`), with a layout on four other cores for its first
-40 minutes. `make coverage` took 2,429 s with `make lint`, `make elab` and
-`make formal` beside it, `make ecc-test` 2,210 s and `make mutants`
+and nothing beside it. On this build, `.ci/run` on a clean clone of
+commit dbd265c with an empty `HOME` passed with the same counts (550
+passed, 0 failed, mutants 57 killed, 2 equivalent, 3 waived) in 2,856 s
+(47.6 min) on eight cores with nothing beside it: coverage 956 s, ecc-test
+1,029 s, formal 587 s and mutants 871 s. The two-core figure was not
+measured again. It comes from one run of `.ci/run` on a clean clone of the
+same tests held to two cores (`taskset -c 6,7`), with a layout on four
+other cores for its first 40 minutes. `make coverage` took 2,429 s with
+`make lint`, `make elab` and `make formal` beside it, `make ecc-test` 2,210 s and `make mutants`
 1,789 s. The layout rows come from `make pnr`, on the RTL named in each
 row. Those marked BC not run predate the setup check at BC and were not
 run again, because their RTL and settings are unchanged:
@@ -184,7 +184,7 @@ run again, because their RTL and settings are unchanged:
 | Key-slot firewall proofs | proved | 7 of 7 complete or exhaustive | `make formal` |
 | Mutants (deliberate test bugs), engine | every row killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent (eqy), 2 waived with reasons | `make mutants` |
 | Mutants (deliberate test bugs), elliptic-curve engine | the same | 28 killed, 1 proved equivalent (eqy), 1 waived with its reason | `make mutants` |
-| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 3,036 s (50.6 min) on 8 cores on this build; 2,123 s on 8 cores and 7,596 s (127 min) on 2 cores on the previous build; 550 passed and 0 failed in each (all missed) | `.ci/run` |
+| `.ci/run`, all six targets, both blocks | 30 min on 8 cores, 90 min on 2 cores | 2,856 s (47.6 min) on 8 cores on this build; 2,123 s on 8 cores and 7,596 s (127 min) on 2 cores on the previous build; 550 passed and 0 failed in each (all missed) | `.ci/run` |
 | Layout of `rpk_mont_mul64` (block of `rpk_mont`) at 400 MHz | no negative setup or hold slack at WC and BC, every net routed, no DRC | setup +119.6 ps (WC) and +925.8 ps (BC), hold +15.6 ps (BC) and +59.3 ps (WC), 0 DRC, 27,291 cells, 8,304 um^2 | `make pnr UNIT=rpk_mont_mul64` on this build's RTL |
 | Layout of `rpk_addinv` at 400 MHz | the same | setup +593.6 ps (WC, BC not run), hold +20.0 ps (BC) and +70.9 ps (WC), 0 DRC, 24,616 cells, 10,593 um^2 | `make pnr UNIT=rpk_addinv` on this build's RTL |
 | Layout of `rpk_dma` at 400 MHz | the same | setup +671.2 ps (WC) and +817.8 ps (BC), hold +15.2 ps (BC) and +39.8 ps (WC), 0 DRC, 17,356 cells, 5,481 um^2 | `make pnr UNIT=rpk_dma` on this build's RTL |
@@ -314,7 +314,7 @@ weakness. A failing test that is listed as a known issue carries
   macro models, because the top-level testbench reads the behavioural
   arrays by name.
 - `.ci/run` took 2,123 s (35.4 min) on eight cores on the previous build
-  and 3,036 s (50.6 min) on this one, and 7,596 s (127 min) held to two
+  and 2,856 s (47.6 min) on this one, and 7,596 s (127 min) held to two
   cores on the previous build, above the aims of 30 and 90 minutes, and on two cores
   also above the 120-minute limit of a CI run. Nearly all of it is
   simulation (the engine's list on the coverage build, the elliptic-curve
