@@ -102,7 +102,7 @@ synth_out = $(BUILD)/synth$(if $(filter-out rpk_top,$(1)),_$(1))
 synth:
 	@status=0; $(foreach top,$(SYNTH_TOPS), \
 	if [ -z "$(call synth_f,$(top))" ]; then \
-	  echo "synth: no file list for $(top)"; echo "RESULT FAIL synth_filelist ($(top))"; status=1; \
+	  echo "synth: no file list for $(top)"; echo "RESULT FAIL synth_filelist"; status=1; \
 	else \
 	  echo "synth: $(top)"; mkdir -p $(call synth_out,$(top)); \
 	  TMPDIR=/tmp bash syn/synth.sh $(call synth_f,$(top)) $(call synth_out,$(top)) $(top) || status=1; \

@@ -13,9 +13,9 @@ runs with::
 target runs ``syn/synth.sh`` once per block with its file list, output
 folder and top module: ``rtl/rpk.f`` into ``build/synth`` for ``rpk_top``,
 then ``rtl/rpk_ecc.f`` into ``build/synth_rpk_ecc_top`` for
-``rpk_ecc_top`` (Elliptic-curve engine, below). Each ``RESULT`` line names
-its block's top in brackets, and the target fails if any check of either
-block fails. ``SYNTH_TOP=rpk_top`` or ``SYNTH_TOP=rpk_ecc_top`` runs one
+``rpk_ecc_top`` (Elliptic-curve engine, below). The ``RESULT`` lines of
+``rpk_ecc_top`` end in ``_ecc``, as in ``make lint`` and ``make elab``, and
+the target fails if any check of either block fails. ``SYNTH_TOP=rpk_top`` or ``SYNTH_TOP=rpk_ecc_top`` runs one
 block. Another top module with flat ports must come with its own SDC in
 ``RPK_SDC`` unless its ports are among the engine's.
 

@@ -81,6 +81,7 @@ def main():
         return 2
     out = Path(sys.argv[1])
     top = os.environ.get("RPK_TOP", "rpk_top")
+    suffix = os.environ.get("RPK_RESULT_SUFFIX", "")
     try:
         cells, area, counts, flops = parse_stat(read(out / "stat.txt"))
         groups = parse_groups(read(out / "sta_groups.rpt"))
@@ -103,7 +104,7 @@ def main():
                 mont.append((title, parse_mont(read(out / name), name)))
     except ReportError as error:
         print(f"report: {error}")
-        print(f"RESULT FAIL synth_report ({top})")
+        print(f"RESULT FAIL synth_report{suffix}")
         return 1
 
     print(f"{'cells':<20}{cells}")
@@ -138,9 +139,9 @@ def main():
     fail = worst < 0
     if mont:
         carry = mont[1][1][0]
-        print(f"RESULT {'PASS' if carry >= 0 else 'FAIL'} mont_carry_one_cycle ({top})")
+        print(f"RESULT {'PASS' if carry >= 0 else 'FAIL'} mont_carry_one_cycle{suffix}")
         fail = fail or carry < 0
-    print(f"RESULT {'PASS' if worst >= 0 else 'FAIL'} synth_setup_slack ({top})")
+    print(f"RESULT {'PASS' if worst >= 0 else 'FAIL'} synth_setup_slack{suffix}")
     return 1 if fail else 0
 
 

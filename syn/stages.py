@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import os
 import sys
 from pathlib import Path
 
@@ -128,17 +129,18 @@ def main():
         print("usage: stages.py <yosys json> <top module>")
         return 2
     fail = False
+    suffix = os.environ.get("RPK_RESULT_SUFFIX", "")
 
     def result(name, ok):
         nonlocal fail
-        print(f"RESULT {'PASS' if ok else 'FAIL'} {name} ({sys.argv[2]})")
+        print(f"RESULT {'PASS' if ok else 'FAIL'} {name}{suffix}")
         fail = fail or not ok
 
     try:
         module = load(sys.argv[1], sys.argv[2])
     except (OSError, ValueError, StageError) as error:
         print(f"stages: {error}")
-        print(f"RESULT FAIL stage_read ({sys.argv[2]})")
+        result("stage_read", False)
         return 1
 
     cells = module["cells"]

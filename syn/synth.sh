@@ -4,10 +4,14 @@ set -euo pipefail
 filelist=$1
 out=$2
 export RPK_TOP=${3:-rpk_top}
+# rpk_top keeps the plain result names, rpk_ecc_top adds _ecc, as in lint
+# and elaboration.
+suffix=${RPK_TOP#rpk}
+export RPK_RESULT_SUFFIX=${suffix%_top}
 syn_dir=$(cd "$(dirname "$0")" && pwd)
 if [ -z "${FLOW_HOME:-}" ]; then
   echo "synth: FLOW_HOME must point to the OpenROAD flow folder"
-  echo "RESULT FAIL synth_tools ($RPK_TOP)"
+  echo "RESULT FAIL synth_tools$RPK_RESULT_SUFFIX"
   exit 1
 fi
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -15,7 +19,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 export TERM=${TERM:-dumb}
 
 for tool in yosys sta python3; do
-  command -v "$tool" > /dev/null || { echo "synth: $tool not found"; echo "RESULT FAIL synth_tools ($RPK_TOP)"; exit 1; }
+  command -v "$tool" > /dev/null || { echo "synth: $tool not found"; echo "RESULT FAIL synth_tools$RPK_RESULT_SUFFIX"; exit 1; }
 done
 
 mkdir -p "$out/lib"
@@ -53,21 +57,21 @@ if yosys -q -l "$out/stages.log" -p "read_slang -f $filelist --top $RPK_TOP;
   python3 "$syn_dir/stages.py" "$out/stages.json" "$RPK_TOP" | tee "$out/stages.txt" || stages=1
 else
   grep -i "error" "$out/stages.log" | head -20
-  echo "RESULT FAIL stage_read ($RPK_TOP)"
+  echo "RESULT FAIL stage_read$RPK_RESULT_SUFFIX"
   stages=1
 fi
 
 # SYNTHESIS
 if ! yosys -q -l "$out/synth.log" -c "$syn_dir/synth.tcl" > "$out/yosys.out" 2>&1; then
   grep -i "error" "$out/synth.log" | head -20
-  echo "RESULT FAIL synth_yosys ($RPK_TOP)"
+  echo "RESULT FAIL synth_yosys$RPK_RESULT_SUFFIX"
   exit 1
 fi
 
 # TIMING
 if ! sta -no_splash -exit "$syn_dir/sta.tcl" > "$out/sta.log" 2>&1; then
   tail -30 "$out/sta.log"
-  echo "RESULT FAIL synth_sta ($RPK_TOP)"
+  echo "RESULT FAIL synth_sta$RPK_RESULT_SUFFIX"
   exit 1
 fi
 

@@ -126,7 +126,7 @@ counts as one failure.
 | `make elab` | Yosys elaboration of both file lists, looking for latches, loops, undriven and multiply driven nets. |
 | `make formal` | Every task of `dv/formal/*.sby` with SymbiYosys, one `RESULT` line each. `FORMAL_TIMEOUT` (seconds, default 900) bounds each task. |
 | `make mutants` | The drawn RTL mutants (deliberate test bugs) of `dv/mutants/table.tsv` against their tests, each on its own copy of the tree. With ccache installed the copies of one bench share their compiled objects. |
-| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz, for both blocks in turn, each into its own folder (`build/synth`, `build/synth_rpk_ecc_top`), one `RESULT` line per check with the block's top in brackets, and a failing exit if any check of either block fails. `SYNTH_TOP=rpk_top` or `SYNTH_TOP=rpk_ecc_top` takes one block. Needs `FLOW_HOME`. |
+| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, 400 MHz, for both blocks in turn, each into its own folder (`build/synth`, `build/synth_rpk_ecc_top`), one `RESULT` line per check (the elliptic-curve engine's end in `_ecc`, as in `make lint` and `make elab`), and a failing exit if any check of either block fails. `SYNTH_TOP=rpk_top` or `SYNTH_TOP=rpk_ecc_top` takes one block. Needs `FLOW_HOME`. |
 | `make pnr`, `make pnr UNIT=<module>` | Layout of every unit of both blocks in turn, or of one, with the stock OpenROAD flow on ASAP7 (`syn/pnr/config.mk`, `syn/pnr/rpk_unit.sdc`), one `RESULT` line per check, and a failing exit if any check fails. Units above 40,000 cells are laid out unit by unit, with their largest submodules as blocks (synthesis note, Layout). `UNIT=ecc` takes the elliptic-curve engine's units, and `UNIT=rpk_host:ecc` or `UNIT=rpk_pwr:ecc` a shared unit in that block's parameters. Needs `FLOW_HOME`. Not part of CI. |
 | `make equiv` | Proves `rpk_expseq`, `rpk_addinv`, `rpk_host`, `rpk_pwr` and `rpk_mont_pair` equivalent with eqy to their RTL at `EQUIV_REV` (default 7e997f2, release 1.0), in the engine's configuration, one `RESULT` line each. About ten minutes. Not part of CI. |
 | `make gls` | The gate-level reset check in Icarus and the gate-level top-level tests in Verilator, on the netlist of `make synth`. Not part of CI. |
